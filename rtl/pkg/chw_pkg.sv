@@ -331,6 +331,72 @@ package chw_pkg;
     logic [LONG_TIMER_BITS-1:0] raasrf;  // tRAASRF in cycles of 1024 CK
   } refresh_cfg_t;
 
+  // Training settings, shared by every channel. Codes and steps are delay
+  // codes, the rest are controller cycles.
+  typedef struct packed {
+    logic [DELAY_CODE_BITS-1:0] wdqs_low;
+    logic [DELAY_CODE_BITS-1:0] wdqs_high;
+    logic [DELAY_CODE_BITS-1:0] wdqs_step;
+    logic [7:0] settle;  // wait after each WDQS code change
+    logic [7:0] samples;  // cycles of DERR filtered per WDQS step
+    logic [DELAY_CODE_BITS-1:0] deskew_low;
+    logic [DELAY_CODE_BITS-1:0] deskew_high;
+    logic [DELAY_CODE_BITS-1:0] deskew_step;
+    logic [DELAY_CODE_BITS-1:0] coarse_step;
+    logic [23:0] interval;  // end of one periodic sweep to the start of the next, 0 = off
+    logic [11:0] length;  // longest deskew window
+    logic [15:0] gap;  // shortest gap between two windows of one PC
+    logic wdqs_at_init;
+    logic deskew_at_init;
+  } train_cfg_t;
+
+  typedef enum logic [1:0] {
+    TRAIN_KIND_WDQS = 2'd1,
+    TRAIN_KIND_WRITE = 2'd2,
+    TRAIN_KIND_READ = 2'd3
+  } train_kind_e;
+
+  // Training state of one channel, level signals
+  typedef struct packed {
+    logic wdqs_busy;
+    logic [1:0] deskew_busy;  // per PC
+    logic [1:0] wdqs_fail;  // per PC, outcome of the last alignment
+    logic [1:0] deskew_fail;  // per PC, outcome of the last sweep
+  } train_status_t;
+
+  // One-cycle report of one PC: codes to load into the PHY code registers,
+  // and a failure to log. Failed groups carry their old codes.
+  typedef struct packed {
+    logic load_wdqs;
+    logic load_rd;
+    logic load_wr;
+    logic fail;
+    train_kind_e fail_kind;
+    logic [DESKEW_GROUPS-1:0] fail_groups;
+    phy_delay_t code;
+  } train_result_t;
+
+  // Power-state settings, shared by every channel
+  typedef struct packed {
+    logic [15:0] pd_idle;  // idle cycles before power-down, 0 = off
+    logic [15:0] sr_idle;  // idle time before self-refresh in units of 1024 cycles, 0 = off
+    logic [7:0] pd_min;  // shortest stay in power-down, cycles
+    logic [15:0] sr_min;  // shortest stay in self-refresh, cycles
+  } pwr_cfg_t;
+
+  typedef enum logic [1:0] {
+    PSTATE_ACTIVE,
+    PSTATE_POWER_DOWN,
+    PSTATE_SELF_REFRESH,
+    PSTATE_EXITING
+  } pwr_state_e;
+
+  typedef struct packed {
+    pwr_state_e state;
+    logic pd_entry;  // one-cycle pulse at each PDE grant
+    logic sr_entry;  // one-cycle pulse at each SRE grant
+  } pwr_status_t;
+
   // ---------------------------------------------------------------------------
   // Error and event reports, one cycle pulses to chw_csr
 
