@@ -1,0 +1,1 @@
+chw_pwr.sv
