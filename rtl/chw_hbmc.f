@@ -7,6 +7,7 @@
 -F cmd/files.f
 -F dp/files.f
 -F refresh/files.f
+-F pwr/files.f
 -F cfg/files_csr.f
 -F cfg/files_recfg.f
 -F top/files.f

@@ -7,12 +7,12 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // APB protection attributes are accepted and ignored by the register block
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr.sv" -match "*'pprot'*"
 
-// Training and power states are not built yet, so their grants, read results,
-// settings and the port-busy flag meant for power-down entry have no reader
+// Training is not built yet, so its grants, read results and the power state
+// meant for it have no reader, and the power status waits for its registers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_train_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'rdp_train_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_pwr_grant'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'axi_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pwr_train_state'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'pwr_csr_status'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_power'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_deskew'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'recfg_train_*'*"

@@ -36,6 +36,7 @@ module chw_channel
     input dp_cfg_t      recfg_dp,
     input chan_mode_e   recfg_mode,
     input logic   [1:0] recfg_arfm_level,
+    input pwr_cfg_t     csr_pwr,
 
     // Reconfiguration lane of this channel
     input  logic      recfg_txq_quiesce,
@@ -56,6 +57,13 @@ module chw_channel
     output logic      axi_recfg_fill_done   [NUM_PCS],
     input  logic      recfg_axi_open        [NUM_PCS],
     input  logic      dram_reset_n,
+    input  logic      recfg_init_done,
+    input  logic      recfg_update_busy,
+
+    // Power-state requests and status
+    input  logic        csr_pwr_sr_enter,
+    input  logic        csr_pwr_sr_exit,
+    output pwr_status_t pwr_csr_status,
 
     // Events
     output rd_events_t rdp_csr_events        [NUM_PCS],
@@ -117,23 +125,44 @@ module chw_channel
   logic                            rdp_busy                     [NUM_PCS];
   logic                            axi_busy                     [NUM_PCS];
 
-  // Sources that land later: training and power states
+  logic                            txq_quiesce                  [NUM_PCS];
+
+  // Training, which lands later
   row_cand_t                       train_pack_row_cand          [NUM_PCS];
   col_cand_t                       train_pack_col_cand          [NUM_PCS];
   logic                            pack_train_row_grant         [NUM_PCS];
   logic                            pack_train_col_grant         [NUM_PCS];
-  row_cand_t                       pwr_pack_cand;
   logic                            rdp_train_valid              [NUM_PCS];
   qidx_t                           rdp_train_index              [NUM_PCS];
   logic       [BURST_BYTES*8-1:0]  rdp_train_data               [NUM_PCS];
   logic                            rdp_train_error              [NUM_PCS];
-  logic                            pack_pwr_grant;
+  logic                            train_pwr_pending;
 
-  assign pwr_pack_cand = '0;
+  assign train_pwr_pending = 1'b0;
+
+  // Power states
+  row_cand_t                       pwr_pack_row_cand            [NUM_PCS];
+  logic                            pack_pwr_row_grant           [NUM_PCS];
+  row_cand_t                       maint_pack_row_cand          [NUM_PCS];
+  logic                            pack_maint_row_grant         [NUM_PCS];
+  row_cand_t                       pwr_pack_cand;
+  logic                            pwr_pack_exit;
+  logic                            pack_pwr_grant;
+  logic                            pwr_txq_hold;
+  logic                            pwr_refresh_self_refresh;
+  logic                            pwr_refresh_raa_clear;
+  pwr_state_e                      pwr_train_state;
 
   for (genvar pc = 0; pc < NUM_PCS; pc++) begin : g_pc
     assign train_pack_row_cand[pc] = '0;
     assign train_pack_col_cand[pc] = '0;
+
+    // Training and power share the slot packer's training row source
+    assign maint_pack_row_cand[pc] = train_pack_row_cand[pc].valid ? train_pack_row_cand[pc] :
+        pwr_pack_row_cand[pc];
+    assign pack_train_row_grant[pc] = pack_maint_row_grant[pc] && train_pack_row_cand[pc].valid;
+    assign pack_pwr_row_grant[pc] = pack_maint_row_grant[pc] && !train_pack_row_cand[pc].valid;
+    assign txq_quiesce[pc] = recfg_txq_quiesce || pwr_txq_hold;
 
     chw_axi_port #(
         .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -229,7 +258,7 @@ module chw_channel
         .refresh_txq_bank_hold     (refresh_txq_bank_hold[pc]),
         .refresh_txq_act_block     (refresh_txq_act_block[pc]),
         .txq_refresh_bank_demand   (txq_refresh_bank_demand[pc]),
-        .recfg_txq_quiesce         (recfg_txq_quiesce),
+        .recfg_txq_quiesce         (txq_quiesce[pc]),
         .txq_recfg_idle            (txq_pc_idle[pc])
     );
 
@@ -300,12 +329,12 @@ module chw_channel
       .pack_recfg_row_grant(pack_recfg_row_grant),
       .recfg_pack_mrs_cand (recfg_pack_mrs_cand),
       .pack_recfg_mrs_grant(pack_recfg_mrs_grant),
-      .train_pack_row_cand (train_pack_row_cand),
+      .train_pack_row_cand (maint_pack_row_cand),
       .train_pack_col_cand (train_pack_col_cand),
-      .pack_train_row_grant(pack_train_row_grant),
+      .pack_train_row_grant(pack_maint_row_grant),
       .pack_train_col_grant(pack_train_col_grant),
       .pwr_pack_cand       (pwr_pack_cand),
-      .pwr_pack_exit       (1'b0),
+      .pwr_pack_exit       (pwr_pack_exit),
       .pack_pwr_grant      (pack_pwr_grant),
       .pack_pc_grants      (pack_pc_grants),
       .pack_bank_open      (pack_bank_open),
@@ -334,9 +363,54 @@ module chw_channel
       .refresh_recfg_idle      (refresh_recfg_idle),
       .recfg_refresh_drain     (recfg_refresh_drain),
       .refresh_recfg_raa_zero  (refresh_recfg_raa_zero),
-      .pwr_refresh_self_refresh(1'b0),
-      .pwr_refresh_raa_clear   (1'b0),
+      .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .refresh_csr_debt_alarm  (refresh_csr_debt_alarm)
+  );
+
+  // Power states
+  logic axi_pwr_wake;
+  logic axi_pwr_busy;
+  logic txq_pwr_idle;
+  logic refresh_pwr_pending;
+  logic recfg_pwr_pending;
+
+  assign axi_pwr_wake = (|s_axi_arvalid) || (|s_axi_awvalid) || (|s_axi_wvalid);
+  assign axi_pwr_busy = axi_busy[0] || axi_busy[1];
+  assign txq_pwr_idle = txq_recfg_idle && (txq_refresh_bank_demand[0] == '0) &&
+      (txq_refresh_bank_demand[1] == '0);
+  assign refresh_pwr_pending = refresh_pack_cand[0].valid || refresh_pack_cand[1].valid;
+  assign recfg_pwr_pending = recfg_update_busy || recfg_txq_quiesce || recfg_refresh_hold ||
+      recfg_refresh_drain;
+
+  chw_pwr u_pwr (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_pwr                 (csr_pwr),
+      .cfg_timing              (recfg_timing),
+      .cfg_refresh             (csr_refresh),
+      .cfg_mode                (recfg_mode),
+      .csr_pwr_sr_enter        (csr_pwr_sr_enter),
+      .csr_pwr_sr_exit         (csr_pwr_sr_exit),
+      .recfg_pwr_init_done     (recfg_init_done),
+      .axi_pwr_wake            (axi_pwr_wake),
+      .axi_pwr_busy            (axi_pwr_busy),
+      .txq_pwr_idle            (txq_pwr_idle),
+      .dp_pwr_idle             (dp_recfg_idle),
+      .refresh_pwr_pending     (refresh_pwr_pending),
+      .recfg_pwr_pending       (recfg_pwr_pending),
+      .train_pwr_pending       (train_pwr_pending),
+      .pack_bank_open          (pack_bank_open),
+      .pwr_txq_hold            (pwr_txq_hold),
+      .pwr_pack_row_cand       (pwr_pack_row_cand),
+      .pack_pwr_row_grant      (pack_pwr_row_grant),
+      .pwr_pack_cand           (pwr_pack_cand),
+      .pwr_pack_exit           (pwr_pack_exit),
+      .pack_pwr_grant          (pack_pwr_grant),
+      .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
+      .pwr_train_state         (pwr_train_state),
+      .pwr_csr_status          (pwr_csr_status)
   );
 
   assign txq_recfg_idle = txq_pc_idle[0] && txq_pc_idle[1];

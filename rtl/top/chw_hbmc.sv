@@ -110,6 +110,17 @@ module chw_hbmc
   logic                         recfg_train_mr8_ack     [NUM_CHANNELS];
   logic                         recfg_train_block       [NUM_CHANNELS];
 
+  // Power states. The register block takes the settings and status once its
+  // power registers land; until then no channel enters a power state.
+  pwr_cfg_t                     csr_pwr;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
+  pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
+
+  assign csr_pwr = '0;
+  assign csr_pwr_sr_enter = '0;
+  assign csr_pwr_sr_exit = '0;
+
   // Events
   rd_events_t                   rdp_csr_events          [NUM_PORTS];
   logic                         axi_csr_decerr          [NUM_PORTS];
@@ -260,6 +271,7 @@ module chw_hbmc
         .recfg_dp              (recfg_dp[ch]),
         .recfg_mode            (recfg_mode[ch]),
         .recfg_arfm_level      (recfg_arfm_level),
+        .csr_pwr               (csr_pwr),
         .recfg_txq_quiesce     (recfg_txq_quiesce[ch]),
         .txq_recfg_idle        (txq_recfg_idle[ch]),
         .recfg_refresh_hold    (recfg_refresh_hold[ch]),
@@ -278,6 +290,11 @@ module chw_hbmc
         .axi_recfg_fill_done   (channel_fill_done[ch]),
         .recfg_axi_open        ('{recfg_axi_open[P0], recfg_axi_open[P1]}),
         .dram_reset_n          (dram_reset_n[ch]),
+        .recfg_init_done       (recfg_csr_init_done),
+        .recfg_update_busy     (recfg_csr_update_busy[ch] || recfg_csr_arfm_busy),
+        .csr_pwr_sr_enter      (csr_pwr_sr_enter[ch]),
+        .csr_pwr_sr_exit       (csr_pwr_sr_exit[ch]),
+        .pwr_csr_status        (pwr_csr_status[ch]),
         .rdp_csr_events        (channel_rd_events[ch]),
         .axi_csr_decerr        (channel_decerr[ch]),
         .refresh_csr_debt_alarm(refresh_csr_debt_alarm[ch]),
