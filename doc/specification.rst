@@ -65,12 +65,15 @@ Units
    * - ``chw_rdp``
      - per PC
      - read enables at RL, capture, DBI decode and check, DPAR check, RS decode, poison, routing
+   * - ``chw_pwr``
+     - per channel
+     - idle detection, power-down and self-refresh entry and exit, refresh freeze and RAA clear
    * - ``chw_csr``
      - one
      - APB4 registers, shadow timing set, error logs, interrupt
 
-Training (``chw_train``) and power states (``chw_pwr``) are specified below but
-not built yet; see the known-issues list in the README.
+Training (``chw_train``) is specified below but not built yet; see the
+known-issues list in the README.
 
 Request flow
 ------------
@@ -269,13 +272,171 @@ code held at its new centre. Each step is one bounded window on the reserved row
 with normal column traffic of that PC held. Eye centres are (first pass + last
 pass) >> 1. A failed sweep keeps the old codes and raises an error.
 
-Power states (not built yet)
-----------------------------
+Power states
+------------
 
-Power-down is entered after an idle time with all banks precharged and left for
-traffic, refresh or maintenance. Self-refresh is entered by request or a longer
-idle time. After PDX and SRX the buses carry parity-valid RNOP and CNOP through
-tXP and tXS, and refresh debt is carried across self-refresh.
+``chw_pwr`` puts its channel into precharge power-down or self-refresh when the
+channel has nothing to do, and brings it back when work arrives. Both PCs enter
+and leave together, because PDE, SRE, PDX and SRX are channel commands. The unit
+only asks; the slot packer decides when a power command is legal and keeps tXP
+and tXS, so every command on the pins still passes one legality check.
+
+Idle channel
+~~~~~~~~~~~~
+
+The channel is idle in a cycle when all of the following hold:
+
+* no AR, AW or W valid on either port, and neither port busy (a burst being
+  split, waiting for its data or holding a response);
+* both PCs' queues and issue windows empty;
+* both write and read data paths idle;
+* no refresh or RFM candidate on either PC;
+* no reconfiguration work on the channel (an update requested or running, an
+  ARFM change anywhere, the queues quiesced or refresh held by the sequencer);
+* no training work;
+* channel mode normal and initialization done.
+
+The unit registers these inputs, so it sees the channel one cycle late. The
+idle time counts consecutive cycles without traffic, reconfiguration or
+training. A refresh candidate blocks an entry and wakes power-down, but it does
+not restart the idle time. Refresh comes at least once per tREFI (about 1,860
+cycles at tCK 0.7 ns), so an idle time longer than that would otherwise never
+run out. An SR_EXIT write restarts the idle time.
+
+Entry
+~~~~~
+
+An entry starts in any of these cases, with the channel idle:
+
+* PWR_IDLE.PD is not 0 and the idle time has reached PD. The queue hold rises
+  PD + 3 cycles after the first idle cycle.
+* PWR_IDLE.SR is not 0 and the idle time has reached SR x 1024 cycles. Time
+  in power-down counts. The hold rises SR x 1024 + 3 cycles after the first
+  idle cycle.
+* PWR_CTRL.SR_ENTER was written for the channel. The hold rises 2 cycles after
+  the write's pulse if the channel is idle, otherwise as soon as it is.
+
+The target is self-refresh when an SR_ENTER request is pending or the SR time
+has run out, and power-down otherwise. The entry then runs these steps:
+
+1. The queues of both PCs are held (``pwr_txq_hold``, ORed into the queue
+   quiesce). Picks stop; requests can still be inserted.
+2. Two cycles later, when a pick that was in flight as the hold rose would show
+   in the queue status, every PC with an open bank gets one PREab through the
+   slot packer's training row source. Training has that source first, but it
+   is idle here by definition.
+3. Once every bank of both PCs is closed, the unit offers PDE or SRE. The slot
+   packer grants it after tRP and tRFC, in a cycle of its own, and only when no
+   other source has a candidate.
+
+Any wake before the grant cancels the entry: the candidates are withdrawn and
+the hold is released. Because the unit sees its inputs one cycle late, a wake in
+the cycle before the grant or in the grant cycle itself does not stop the
+entry. The unit then keeps that wake and leaves again as soon as the minimum
+stay allows, so the request is served after a legal exit.
+
+Wakes and exit
+~~~~~~~~~~~~~~
+
+.. list-table:: What each event does in each state
+   :header-rows: 1
+
+   * - Event
+     - Power-down
+     - Self-refresh
+   * - AXI valid, a busy port, a queue or data path not empty
+     - PDX
+     - SRX
+   * - reconfiguration work (an update of this channel or an ARFM change)
+     - PDX
+     - SRX
+   * - refresh or RFM candidate
+     - PDX
+     - stays; refresh is frozen
+   * - training work
+     - PDX
+     - stays
+   * - SR_ENTER, or the SR idle time reached
+     - PDX, then SRE
+     - ignored
+   * - SR_EXIT
+     - ignored
+     - SRX
+
+The exit is granted no earlier than max(PD_MIN, 2) cycles after the PDE grant,
+or max(SR_MIN, 2) cycles after the SRE grant. The floor of 2 cycles comes from
+the registered candidate. A wake that arrives during the minimum stay is kept,
+even if it lasts one cycle. Once the unit offers PDX or SRX the candidate stays
+until it is granted, and the slot packer grants it ahead of every other source.
+
+After PDX and SRX the slot packer allows only RNOP and CNOP, with valid APAR,
+until tXP or tXS has passed. This holds for every source, so an update's PREab
+and MRS wait for tXS too. The unit releases the queue hold in the first cycle
+*k* after the exit grant in cycle *g* with 3(*k* - *g*) >= tXP + 2, or
+tXS + 2 after SRX, counted in CK. The 2 CK cover a power command placed on
+half-slot 4 of its cycle. For example, with tXS = 382 CK the hold is released
+128 cycles after the SRX grant.
+
+.. list-table:: What may issue in each state
+   :header-rows: 1
+
+   * - State (PWR_STATUS)
+     - Commands
+   * - ACTIVE, hold low
+     - everything the channel mode allows
+   * - ACTIVE, entry in progress
+     - PREab of the unit, refresh, reconfiguration and training commands; no new queue picks
+   * - POWER_DOWN
+     - PDX only
+   * - SELF_REFRESH
+     - SRX only
+   * - EXITING
+     - RNOP and CNOP until tXP or tXS has passed; no queue picks
+
+PWR_STATUS reads POWER_DOWN or SELF_REFRESH from the cycle after the entry
+grant up to the exit grant, and EXITING from the cycle after the exit grant
+until the hold is released.
+
+Refresh across self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pwr_refresh_self_refresh`` is high from the cycle after the SRE grant up to
+and including the SRX grant cycle. Over that time the tREFI timer stops and no
+refresh starts, so the debt at entry is carried across self-refresh, as the
+refresh section of the HBM3 operations chapter requires. SRE needs no refresh
+candidate pending, so a debt at the urgent level never enters self-refresh.
+The device stops counting at the SRE on the pins, and when SRE sits on
+half-slot 2 or 4 the device runs 1 or 2 CK longer per stay than the controller.
+
+RAA is cleared after a long enough stay. ``pwr_refresh_raa_clear`` pulses in the
+cycle after an SRX grant in cycle *x* when the SRE grant was in cycle *e* and
+3(*x* - *e*) >= RAASRF x 1024 + 2 CK. The 2 CK again cover the SRE half-slot.
+With RAASRF = 1, a stay of 342 cycles clears RAA and 341 cycles does not. A
+shorter stay leaves RAA unchanged.
+
+Registers
+~~~~~~~~~
+
+.. list-table:: Power-state registers as the unit uses them
+   :header-rows: 1
+
+   * - Register
+     - Effect
+   * - PWR_IDLE.PD, .SR
+     - idle times that start an entry; 0 disables. Writing 0 does not wake a channel
+   * - PWR_CTRL.SR_ENTER[n]
+     - request self-refresh of channel n. Dropped while the channel is in self-refresh
+   * - PWR_CTRL.SR_EXIT[n]
+     - leave self-refresh; also drops a pending SR_ENTER, cancels an entry not yet granted and restarts the idle time. It wins over SR_ENTER in the same write
+   * - PWR_MIN.PD_MIN, .SR_MIN
+     - minimum stays in cycles; values below 2 act as 2
+   * - PWR_STATUS.STATE[n]
+     - ACTIVE, POWER_DOWN, SELF_REFRESH or EXITING as above
+   * - PWR_COUNT_n
+     - one count per PDE and per SRE grant, from the unit's one-cycle entry pulses
+
+A reset returns the unit to ACTIVE with the hold released. The channel is then
+initialized again, which resets the device as well.
 
 Errors and interrupts
 ---------------------
