@@ -119,7 +119,6 @@ module chw_hbmc
   axi_b_t                       channel_axi_b           [NUM_CHANNELS][2];
   axi_r_t                       channel_axi_r           [NUM_CHANNELS][2];
   logic                         channel_fill_done       [NUM_CHANNELS][2];
-  logic         [NUM_PORTS-1:0] axi_fill_done_flat;
   rd_events_t                   channel_rd_events       [NUM_CHANNELS][2];
   logic                         channel_decerr          [NUM_CHANNELS][2];
   phy_wr_t                      channel_phy_wr          [NUM_CHANNELS][2];
@@ -178,7 +177,12 @@ module chw_hbmc
 
   assign train_csr_fail = '0;
   assign train_csr_wdqs_busy = '0;
-  assign recfg_csr_fill_done = &axi_fill_done_flat;
+  always_comb begin
+    recfg_csr_fill_done = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      recfg_csr_fill_done &= axi_recfg_fill_done[port];
+    end
+  end
   assign train_recfg_mr8_req = '{default: 1'b0};
   assign train_recfg_wdqs2ck = '{default: 1'b0};
   assign train_recfg_active = '{default: 1'b0};
@@ -292,7 +296,6 @@ module chw_hbmc
       assign s_axi_b[P0+pc] = channel_axi_b[ch][pc];
       assign s_axi_r[P0+pc] = channel_axi_r[ch][pc];
       assign axi_recfg_fill_done[P0+pc] = channel_fill_done[ch][pc];
-      assign axi_fill_done_flat[P0+pc] = channel_fill_done[ch][pc];
       assign rdp_csr_events[P0+pc] = channel_rd_events[ch][pc];
       assign axi_csr_decerr[P0+pc] = channel_decerr[ch][pc];
       assign phy_wr[P0+pc] = channel_phy_wr[ch][pc];
