@@ -138,13 +138,11 @@ module chw_pwr
   logic grant;
   logic pde_grant;
   logic sre_grant;
-  logic pdx_grant;
   logic srx_grant;
 
   assign grant = cand_q.valid && pack_pwr_grant;
   assign pde_grant = grant && (cand_q.req.cmd == ROW_PDE);
   assign sre_grant = grant && (cand_q.req.cmd == ROW_SRE);
-  assign pdx_grant = grant && (cand_q.req.cmd == ROW_PDX);
   assign srx_grant = grant && (cand_q.req.cmd == ROW_SRX);
 
   // Step conditions
@@ -165,8 +163,8 @@ module chw_pwr
   assign stay_done = (stay_q <= STAY_BITS'(2));
   assign wake_pd = !idle || want_sr || pd_wake_q;
   assign wake_sr = traffic_q || work_q || sr_exit_q || sr_wake_q;
-  assign exit_load = (pdx_grant ? EXIT_BITS'(cfg_timing.xp) : EXIT_BITS'(cfg_timing.xs)) +
-      EXIT_BITS'(HALF_MARGIN_CK);
+  assign exit_load = ((state_q == STEP_POWER_DOWN) ? EXIT_BITS'(cfg_timing.xp) :
+      EXIT_BITS'(cfg_timing.xs)) + EXIT_BITS'(HALF_MARGIN_CK);
 
   always_comb begin
     state_next = state_q;
