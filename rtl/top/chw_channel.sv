@@ -58,7 +58,7 @@ module chw_channel
     input  logic      recfg_axi_open        [NUM_PCS],
     input  logic      dram_reset_n,
     input  logic      recfg_init_done,
-    input  logic      recfg_update_busy,
+    input  logic      recfg_busy,
 
     // Power-state requests and status
     input  logic        csr_pwr_sr_enter,
@@ -380,7 +380,7 @@ module chw_channel
   assign txq_pwr_idle = txq_recfg_idle && (txq_refresh_bank_demand[0] == '0) &&
       (txq_refresh_bank_demand[1] == '0);
   assign refresh_pwr_pending = refresh_pack_cand[0].valid || refresh_pack_cand[1].valid;
-  assign recfg_pwr_pending = recfg_update_busy || recfg_txq_quiesce || recfg_refresh_hold ||
+  assign recfg_pwr_pending = recfg_busy || recfg_txq_quiesce || recfg_refresh_hold ||
       recfg_refresh_drain;
 
   chw_pwr u_pwr (

@@ -117,6 +117,8 @@ module chw_hbmc
   logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
   pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
 
+  logic         [NUM_CHANNELS-1:0] recfg_channel_busy;
+
   assign csr_pwr = '0;
   assign csr_pwr_sr_enter = '0;
   assign csr_pwr_sr_exit = '0;
@@ -295,7 +297,7 @@ module chw_hbmc
         .recfg_axi_open        ('{recfg_axi_open[P0], recfg_axi_open[P1]}),
         .dram_reset_n          (dram_reset_n[ch]),
         .recfg_init_done       (recfg_csr_init_done),
-        .recfg_update_busy     (recfg_csr_update_busy[ch] || recfg_csr_arfm_busy),
+        .recfg_busy            (recfg_channel_busy[ch]),
         .csr_pwr_sr_enter      (csr_pwr_sr_enter[ch]),
         .csr_pwr_sr_exit       (csr_pwr_sr_exit[ch]),
         .pwr_csr_status        (pwr_csr_status[ch]),
@@ -322,6 +324,7 @@ module chw_hbmc
     end
 
     assign phy_reset_n[ch] = dram_reset_n[ch];
+    assign recfg_channel_busy[ch] = recfg_csr_update_busy[ch] || recfg_csr_arfm_busy;
   end
 
 endmodule
