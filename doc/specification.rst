@@ -278,8 +278,8 @@ Power states
 ``chw_pwr`` puts its channel into precharge power-down or self-refresh when the
 channel has nothing to do, and brings it back when work arrives. Both PCs enter
 and leave together, because PDE, SRE, PDX and SRX are channel commands. The unit
-only asks; the slot packer decides when a power command is legal and keeps tXP
-and tXS, so every command on the pins still passes one legality check.
+only makes requests. The slot packer decides when a power command is legal and
+keeps tXP and tXS, so every command on the pins still passes one legality check.
 
 Idle channel
 ~~~~~~~~~~~~
@@ -287,14 +287,14 @@ Idle channel
 The channel is idle in a cycle when all of the following hold:
 
 * no AR, AW or W valid on either port, and neither port busy (a burst being
-  split, waiting for its data or holding a response);
-* both PCs' queues and issue windows empty;
-* both write and read data paths idle;
-* no refresh or RFM candidate on either PC;
+  split, waiting for its data or holding a response)
+* both PCs' queues and issue windows empty
+* both write and read data paths idle
+* no refresh or RFM candidate on either PC
 * no reconfiguration work on the channel (an update requested or running, an
-  ARFM change anywhere, the queues quiesced or refresh held by the sequencer);
-* no training work;
-* channel mode normal and initialization done.
+  ARFM change anywhere, the queues quiesced or refresh held by the sequencer)
+* no training work
+* channel mode normal and initialization done
 
 The unit registers these inputs, so it sees the channel one cycle late. The
 idle time counts consecutive cycles without traffic, reconfiguration or
@@ -320,7 +320,7 @@ The target is self-refresh when an SR_ENTER request is pending or the SR time
 has run out, and power-down otherwise. The entry then runs these steps:
 
 1. The queues of both PCs are held (``pwr_txq_hold``, ORed into the queue
-   quiesce). Picks stop; requests can still be inserted.
+   quiesce). Picks stop, but requests can still be inserted.
 2. Two cycles later, when a pick that was in flight as the hold rose would show
    in the queue status, every PC with an open bank gets one PREab through the
    slot packer's training row source. Training has that source first, but it
@@ -329,7 +329,7 @@ has run out, and power-down otherwise. The entry then runs these steps:
    packer grants it after tRP and tRFC, in a cycle of its own, and only when no
    other source has a candidate.
 
-Any wake before the grant cancels the entry: the candidates are withdrawn and
+Any wake before the grant cancels the entry. The candidates are withdrawn and
 the hold is released. Because the unit sees its inputs one cycle late, a wake in
 the cycle before the grant or in the grant cycle itself does not stop the
 entry. The unit then keeps that wake and leaves again as soon as the minimum
@@ -352,7 +352,7 @@ Wakes and exit
      - SRX
    * - refresh or RFM candidate
      - PDX
-     - stays; refresh is frozen
+     - stays, with refresh frozen
    * - training work
      - PDX
      - stays
@@ -385,13 +385,13 @@ half-slot 4 of its cycle. For example, with tXS = 382 CK the hold is released
    * - ACTIVE, hold low
      - everything the channel mode allows
    * - ACTIVE, entry in progress
-     - PREab of the unit, refresh, reconfiguration and training commands; no new queue picks
+     - PREab of the unit, refresh, reconfiguration and training commands, but no new queue picks
    * - POWER_DOWN
      - PDX only
    * - SELF_REFRESH
      - SRX only
    * - EXITING
-     - RNOP and CNOP until tXP or tXS has passed; no queue picks
+     - RNOP and CNOP until tXP or tXS has passed, and no queue picks
 
 PWR_STATUS reads POWER_DOWN or SELF_REFRESH from the cycle after the entry
 grant up to the exit grant, and EXITING from the cycle after the exit grant
@@ -403,8 +403,9 @@ Refresh across self-refresh
 ``pwr_refresh_self_refresh`` is high from the cycle after the SRE grant up to
 and including the SRX grant cycle. Over that time the tREFI timer stops and no
 refresh starts, so the debt at entry is carried across self-refresh, as the
-refresh section of the HBM3 operations chapter requires. SRE needs no refresh
-candidate pending, so a debt at the urgent level never enters self-refresh.
+refresh section of the HBM3 operations chapter requires. An entry waits until
+no refresh candidate is pending, so a channel never enters self-refresh with
+refresh urgent.
 The device stops counting at the SRE on the pins, and when SRE sits on
 half-slot 2 or 4 the device runs 1 or 2 CK longer per stay than the controller.
 
@@ -423,13 +424,13 @@ Registers
    * - Register
      - Effect
    * - PWR_IDLE.PD, .SR
-     - idle times that start an entry; 0 disables. Writing 0 does not wake a channel
+     - idle times that start an entry, 0 disables. Writing 0 does not wake a channel
    * - PWR_CTRL.SR_ENTER[n]
      - request self-refresh of channel n. Dropped while the channel is in self-refresh
    * - PWR_CTRL.SR_EXIT[n]
-     - leave self-refresh; also drops a pending SR_ENTER, cancels an entry not yet granted and restarts the idle time. It wins over SR_ENTER in the same write
+     - leave self-refresh. It also drops a pending SR_ENTER, cancels an entry not yet granted and restarts the idle time, and it wins over SR_ENTER in the same write
    * - PWR_MIN.PD_MIN, .SR_MIN
-     - minimum stays in cycles; values below 2 act as 2
+     - minimum stays in cycles, where values below 2 act as 2
    * - PWR_STATUS.STATE[n]
      - ACTIVE, POWER_DOWN, SELF_REFRESH or EXITING as above
    * - PWR_COUNT_n
