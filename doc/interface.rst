@@ -461,7 +461,7 @@ DQ, DBI and ECC as driven.
 
 Mode register fields used by the controller: MR0 OP0 read DBIac, OP1 write
 DBIac, OP4 read DPAR, OP5 write DPAR, OP6 CA parity; MR1 OP[4:0] WL; MR2 OP[7:0]
-RL; MR3 OP[7:0] WR; MR4 OP[7:0] RAS; MR6 OP[3:0] RTP; MR8 OP0 WDQS2CK and
+RL; MR3 OP[7:0] WR; MR4 OP[7:0] RAS; MR6 OP[3:0] RTP; MR8 OP3 WDQS2CK and
 OP[5:4] ARFM level.
 
 Reset

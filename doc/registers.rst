@@ -22,7 +22,7 @@ RW      read and write
 W1S     write 1 sets the bit, which then stays set until reset
 W1P     write 1 gives a one-cycle request, reads return 0
 W1C     write 1 clears the bit
-WC      any write clears the field
+WC      a write clears the bytes of the field that PSTRB selects, whatever the data
 ======  ==========================================================
 
 Fields that the build does not have (the SID selects and SID XOR masks with no SID bits, bits of channels or ports above the build) read 0 and ignore writes.
@@ -115,8 +115,8 @@ Identification and control
 
 The UPDATE and ARFM requests are passed to reconfiguration as single-cycle pulses. A write to ARFM with REQ set uses the LEVEL value of the same write.
 
-Scheduler, refresh, power and deskew
-------------------------------------
+Scheduler and refresh
+---------------------
 
 .. list-table::
    :header-rows: 1
@@ -188,24 +188,98 @@ Scheduler, refresh, power and deskew
      - RW
      - see below
      - RAAIMT, RAAMMT and RAADEC of ARFM level n
+
+The RAA thresholds reset to placeholders (IMT, MMT, DEC of 64, 192, 64 for the default level, then 48, 144, 48, then 32, 96, 32, then 16, 48, 16). RAA counting is off at reset, and the device's own values from its DEVICE_ID must be loaded before RAA_EN is set.
+
+Power states
+------------
+
+Each channel's power unit enters power-down after an idle time and self-refresh after a longer one or on request. These registers hold the settings shared by every channel, the requests, the state of each channel and a count of its entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 22 6 10 40
+
+   * - offset
+     - register
+     - field
+     - access
+     - reset
+     - meaning
    * - 0x080
      - PWR_IDLE
-     - PD [15:0], SR [31:16]
+     - PD [15:0]
      - RW
      - 0
-     - idle cycles before power-down, and before self-refresh in units of 1024 cycles, 0 disables
+     - idle cycles before power-down, 0 disables it
+   * -
+     -
+     - SR [31:16]
+     - RW
+     - 0
+     - idle time before self-refresh in units of 1024 cycles, 0 disables it
    * - 0x084
-     - PWR_SR_REQ
-     - REQ [3:0]
-     - RW
+     - PWR_CTRL
+     - SR_ENTER [3:0]
+     - W1P
      - 0
-     - hold channel n in self-refresh
+     - one bit per channel, enter self-refresh as soon as the channel is idle
+   * -
+     -
+     - SR_EXIT [11:8]
+     - W1P
+     - 0
+     - one bit per channel, leave self-refresh
+   * - 0x088
+     - PWR_MIN
+     - PD_MIN [7:0]
+     - RW
+     - 4
+     - shortest stay in power-down in cycles
+   * -
+     -
+     - SR_MIN [31:16]
+     - RW
+     - 16
+     - shortest stay in self-refresh in cycles
+   * - 0x08C
+     - PWR_STATUS
+     - STATE of channel n in [2n+1:2n]
+     - RO
+     - 0
+     - 0 active, 1 power-down, 2 self-refresh, 3 leaving power-down or self-refresh
+   * - 0x0C0 + 4ch
+     - PWR_COUNTch
+     - PD_ENTRIES [15:0], SR_ENTRIES [31:16]
+     - WC
+     - 0
+     - PDE and SRE commands granted on channel ch, 16-bit saturating
+
+A write to PWR_CTRL that sets both SR_ENTER and SR_EXIT of one channel passes on only the exit, so that a channel is never asked to enter and leave self-refresh in the same cycle. Like the other W1P fields, the requests reach the channels as single-cycle pulses.
+
+An entry is counted in the cycle after the power unit reports it. A clear in the same cycle as an entry still counts that entry, so writing 0x0000FFFF to PWR_COUNT0 while channel 0 enters power-down leaves PD_ENTRIES at 1 and SR_ENTRIES unchanged. PWR_COUNTch of a channel that the build does not have answers PSLVERR.
+
+Training
+--------
+
+Training has two parts, WDQS-to-CK alignment per channel and per-group deskew per port. Both run once after initialization when their AT_INIT bit is set, and whenever software requests them. Deskew also repeats every DESKEW_INTERVAL cycles under traffic, in windows of at most DESKEW_LENGTH cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 22 6 10 40
+
+   * - offset
+     - register
+     - field
+     - access
+     - reset
+     - meaning
    * - 0x090
      - DESKEW_INTERVAL
      - [23:0]
      - RW
      - 0
-     - cycles between periodic deskew windows, 0 disables them
+     - cycles from the end of a periodic deskew sweep of a port to the start of its next, 0 disables periodic deskew
    * - 0x094
      - DESKEW_LENGTH
      - [11:0]
@@ -217,9 +291,76 @@ Scheduler, refresh, power and deskew
      - [15:0]
      - RW
      - 0x400
-     - shortest gap between two windows in cycles
+     - shortest gap between two deskew windows of one port in cycles
+   * - 0x09C
+     - TRAIN_CTRL
+     - WDQS_REQ [3:0]
+     - W1P
+     - 0
+     - one bit per channel, start a WDQS-to-CK alignment
+   * -
+     -
+     - DESKEW_REQ [15:8]
+     - W1P
+     - 0
+     - one bit per port, start a deskew sweep
+   * -
+     -
+     - WDQS_AT_INIT [16], DESKEW_AT_INIT [17]
+     - RW
+     - 0
+     - run the alignment, the deskew sweep or both after initialization
+   * - 0x0A0
+     - TRAIN_STATUS
+     - WDQS_BUSY [3:0]
+     - RO
+     - 0
+     - one bit per channel, alignment running
+   * -
+     -
+     - DESKEW_BUSY [15:8]
+     - RO
+     - 0
+     - one bit per port, deskew sweep running
+   * -
+     -
+     - WDQS_FAIL [23:16]
+     - RO
+     - 0
+     - one bit per port, the last alignment found no Early-to-Late edge
+   * -
+     -
+     - DESKEW_FAIL [31:24]
+     - RO
+     - 0
+     - one bit per port, the last deskew sweep left a group without a code
+   * - 0x0A4
+     - WDQS_SWEEP
+     - LOW [7:0], HIGH [15:8], STEP [23:16]
+     - RW
+     - 0, 0xFF, 1
+     - WDQS delay codes of the alignment sweep
+   * - 0x0A8
+     - WDQS_FILTER
+     - SETTLE [7:0], SAMPLES [15:8]
+     - RW
+     - 8, 4
+     - cycles to wait after each code change, and cycles of DERR counted per code
+   * - 0x0AC
+     - DESKEW_SWEEP
+     - LOW [7:0], HIGH [15:8], STEP [23:16], COARSE [31:24]
+     - RW
+     - 0, 0xFF, 1, 16
+     - group delay codes of the deskew sweep, with the step of its coarse search
 
-The RAA thresholds reset to placeholders (IMT, MMT, DEC of 64, 192, 64 for the default level, then 48, 144, 48, then 32, 96, 32, then 16, 48, 16). RAA counting is off at reset, and the device's own values from its DEVICE_ID must be loaded before RAA_EN is set.
+The sweeps themselves are described in the specification. The registers only hold their settings and show their state.
+
+PHY delay codes
+---------------
+
+The PHY_WDQS, PHY_RD_CODE and PHY_WR_CODE registers of a port drive the port's delay codes on ``phy_delay`` whenever training is not sweeping them. Software can write them at any time, and a training run that succeeds loads them in hardware: an alignment loads PHY_WDQS.CODE of each PC that found its edge, and a deskew sweep loads all six read codes, all six write codes, or both. RUN is never loaded. A group that failed its sweep is loaded with its old code, so it keeps its value.
+
+Between the two, the last writer wins. When a load and a software write of the same port's codes complete in the same cycle (the access cycle of the APB write), the load wins for the codes it loads and the write still changes the other bytes it selects. We chose this order because the trained codes are the newer measurement, and software can always repeat a write. For example, a write of 0x11223344 to PHY_RD_CODE0 with PSTRB 0xF in the same cycle as a read-code load leaves every read code at its trained value. The same write beside a WDQS load changes read codes T0 to T3 as written. A load in the setup cycle of the write comes first, and the write then changes only the bytes it selects.
 
 Shadow timing set
 -----------------
@@ -266,7 +407,7 @@ At a commit, RL, WL and the three auto-precharge values are taken from MR2, MR1,
 Mode-register shadows
 ---------------------
 
-Channel ch has MR0 to MR15 at 0x400 + 0x40 ch + 4n, each RW in bits [7:0]. They reset to MR1 = 8, MR2 = 16, MR3 = 23, MR4 = 48, MR6 = 8 and zero elsewhere. Initialization writes all of them. An UPDATE request writes, with MRS, only the shadows of its channel that differ from the values last written, so an update that changes no MR issues no MRS and only commits the timing set. The ARFM level and WDQS2CK bits of MR8 are set by reconfiguration and training, so the shadow's copy of them is ignored.
+Channel ch has MR0 to MR15 at 0x400 + 0x40 ch + 4n, each RW in bits [7:0]. They reset to MR1 = 8, MR2 = 16, MR3 = 23, MR4 = 48, MR6 = 8 and zero elsewhere. Initialization writes all of them. An UPDATE request writes, with MRS, only the shadows of its channel that differ from the values last written, so an update that changes no MR issues no MRS and only commits the timing set. The ARFM level (OP[5:4]) and WDQS2CK (OP3) bits of MR8 are set by reconfiguration and training, so the shadow's copy of them is ignored. WDQS2CK is MR8 OP3 as the HBM3 operations chapter gives it in the section on WDQS-to-CK alignment training.
 
 Address map, per port
 ---------------------
@@ -312,19 +453,19 @@ Each bit of the DRAM line address takes the line-address bit that its select nam
      - CODE [7:0], RUN [10:8]
      - RW
      - 0
-     - WDQS delay code and WDQS free-run enable per CK of the frame
+     - WDQS delay code and WDQS free-run enable per CK of the frame, CODE loaded by training
    * - 0x44, 0x48
      - PHY_RD_CODE0, 1
      - group g in byte g%4
      - RW
      - 0
-     - read delay codes of groups T0 to T5
+     - read delay codes of groups T0 to T5, loaded by training
    * - 0x4C, 0x50
      - PHY_WR_CODE0, 1
      - group g in byte g%4
      - RW
      - 0
-     - write delay codes of groups T0 to T5
+     - write delay codes of groups T0 to T5, loaded by training
 
 The default map puts the line address in this order, lowest bit first: BA2, BA3, CP0 to CP3, BA0, BA1, the SID bits, RA0 to RA14. In the large build MAP_SEL0 to MAP_SEL6 therefore reset to 0x05040302, 0x01000706, 0x0B0A0908, 0x0F0E0D0C, 0x13121110, 0x17161514 and 0x18.
 
@@ -344,13 +485,15 @@ class  name               LAST source [30:28]  LAST detail [27:0]
 5      SEV                port                 SEV code [26:25], DRAM line address
 6      AERR               channel              AERR per CK [2:0]
 7      DERR               port                 DERR per CK [2:0]
-8      TRAIN_FAIL         channel              0
+8      TRAIN_FAIL         channel              GROUPS [13:8], KIND [2:1], PC [0]
 9      ILLEGAL_CFG        port or 0            1 ARFM level, 2 address map
 10     DECERR             port                 0
 11     REFRESH_ALARM      channel              PC [1:0]
 =====  =================  ===================  ==========================================
 
-ERR_COUNT of class c is at 0x200 + 8c (WC, bits [15:0]) and ERR_LAST at 0x204 + 8c (RO). Both reset to 0. DERR is logged only while the channel is not in WDQS-to-CK training, where DERR is the expected result of the sweep.
+ERR_COUNT of class c is at 0x200 + 8c (WC, bits [15:0]) and ERR_LAST at 0x204 + 8c (RO). Both reset to 0. A write clears only the counter bytes that PSTRB selects, so a write with PSTRB 0x1 to a count of 0x0123 leaves 0x0100. DERR is logged only while the channel's WDQS_BUSY is low, because during the alignment sweep DERR is the expected result.
+
+A training failure is reported per PC. KIND is 1 for a WDQS-to-CK alignment, 2 for the write sweep and 3 for the read sweep of a deskew, and GROUPS has bit g set for each group Tg that failed (0 for an alignment). The reports of the ports are taken in port order, so when both PCs of a channel fail in one cycle, the count rises by 2 and LAST holds PC 0. For example, a failed write sweep of groups T0, T2 and T5 on port 7 (channel 3, PC 1) reads 0x30002505 in LAST.
 
 Illegal configuration
 ---------------------

@@ -7,14 +7,18 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // APB protection attributes are accepted and ignored by the register block
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr.sv" -match "*'pprot'*"
 
+// A port's registers take only the code loads of a training result, and the
+// failure fields go to the error log
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr_port.sv" -match "*'train_result'*"
+
 // Training and power states are not built yet, so their grants, read results,
 // settings and the port-busy flag meant for power-down entry have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_train_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'rdp_train_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_pwr_grant'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'axi_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_power'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_deskew'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_train*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_pwr*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'recfg_train_*'*"
 
 // The synchronizer's last stage is the design's asynchronous reset, which is

@@ -48,17 +48,24 @@ module chw_csr
     output sched_cfg_t   csr_sched,
     output refresh_cfg_t csr_refresh,
     output phy_delay_t   csr_delay  [NUM_CHANNELS][2],
-    output power_cfg_t   csr_power,
-    output deskew_cfg_t  csr_deskew,
+
+    // Training and power states
+    output train_cfg_t                       csr_train,
+    output logic          [NUM_CHANNELS-1:0] csr_train_wdqs_req,
+    output logic          [   NUM_PORTS-1:0] csr_train_deskew_req,
+    input  train_status_t                    train_csr_status    [NUM_CHANNELS],
+    input  train_result_t                    train_csr_result    [   NUM_PORTS],
+    output pwr_cfg_t                         csr_pwr,
+    output logic          [NUM_CHANNELS-1:0] csr_pwr_sr_enter,
+    output logic          [NUM_CHANNELS-1:0] csr_pwr_sr_exit,
+    input  pwr_status_t                      pwr_csr_status      [NUM_CHANNELS],
 
     // Events
-    input rd_events_t                    rdp_csr_events        [   NUM_PORTS],
-    input logic                          axi_csr_decerr        [   NUM_PORTS],
-    input logic       [             2:0] phy_aerr              [NUM_CHANNELS],
-    input logic       [             2:0] phy_derr              [NUM_CHANNELS][2],
-    input logic       [             1:0] refresh_csr_debt_alarm[NUM_CHANNELS],
-    input logic       [NUM_CHANNELS-1:0] train_csr_fail,
-    input logic       [NUM_CHANNELS-1:0] train_csr_wdqs_busy,
+    input rd_events_t       rdp_csr_events        [   NUM_PORTS],
+    input logic             axi_csr_decerr        [   NUM_PORTS],
+    input logic       [2:0] phy_aerr              [NUM_CHANNELS],
+    input logic       [2:0] phy_derr              [NUM_CHANNELS][2],
+    input logic       [1:0] refresh_csr_debt_alarm[NUM_CHANNELS],
 
     output logic irq
 );
@@ -79,8 +86,6 @@ module chw_csr
   timing_t timing_q;
   sched_cfg_t sched_q;
   refresh_cfg_t refresh_q;
-  power_cfg_t power_q;
-  deskew_cfg_t deskew_q;
   logic [MR_COUNT-1:0][7:0] mr_q[NUM_CHANNELS];
 
   // ---------------------------------------------------------------------------
@@ -157,6 +162,8 @@ module chw_csr
 
   // Only APB writes change the stored fields, so the word read in the setup
   // phase is still current, and the merge stays off the address decode path.
+  // The PHY codes and the counters also change in hardware, so they take the
+  // strobed bytes alone and never use the merged word.
   assign write_word = (setup_word_q & ~byte_mask) | (pwdata & byte_mask);
   assign write_ones = pwdata[EVENT_CLASSES-1:0] & byte_mask[EVENT_CLASSES-1:0];
 
@@ -233,10 +240,6 @@ module chw_csr
       refresh_q.raa_enable <= '0;
       refresh_q.level <= RAA_RESET;
       refresh_q.raasrf <= '1;
-      power_q <= '0;
-      deskew_q.interval <= '0;
-      deskew_q.length <= 12'h100;
-      deskew_q.gap <= 16'h400;
     end else if (global_write) begin
       case (global_word)
         WORD_SCHED0: begin
@@ -261,14 +264,6 @@ module chw_csr
           refresh_q.level[global_word[1:0]].mmt <= write_word[15:8];
           refresh_q.level[global_word[1:0]].dec <= write_word[23:16];
         end
-        WORD_PWR_IDLE: begin
-          power_q.pd_idle <= write_word[15:0];
-          power_q.sr_idle <= write_word[31:16];
-        end
-        WORD_PWR_SR_REQ: power_q.sr_req[NUM_CHANNELS-1:0] <= write_word[NUM_CHANNELS-1:0];
-        WORD_DESKEW_INTERVAL: deskew_q.interval <= write_word[23:0];
-        WORD_DESKEW_LENGTH: deskew_q.length <= write_word[11:0];
-        WORD_DESKEW_GAP: deskew_q.gap <= write_word[15:0];
         default: ;
       endcase
     end
@@ -378,15 +373,17 @@ module chw_csr
     chw_csr_port #(
         .SID_BITS(SID_BITS)
     ) u_port (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .word       (port_word),
-        .write_en   (port_write[port]),
-        .write_word (write_word),
-        .read_word  (port_read[port]),
-        .word_mapped(port_mapped[port]),
-        .port_map   (port_map[port]),
-        .port_delay (port_delay[port])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .word        (port_word),
+        .write_en    (port_write[port]),
+        .write_word  (write_word),
+        .write_strobe(pstrb),
+        .train_result(train_csr_result[port]),
+        .read_word   (port_read[port]),
+        .word_mapped (port_mapped[port]),
+        .port_map    (port_map[port]),
+        .port_delay  (port_delay[port])
     );
   end
 
@@ -412,6 +409,47 @@ module chw_csr
   );
 
   // ---------------------------------------------------------------------------
+  // Training and power registers
+
+  logic [APB_DATA_BITS-1:0] train_read;
+  logic train_mapped;
+  logic [APB_DATA_BITS-1:0] pwr_read;
+  logic pwr_mapped;
+
+  chw_csr_train #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_train (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .word        (global_word),
+      .write_en    (global_write),
+      .write_word  (write_word),
+      .read_word   (train_read),
+      .word_mapped (train_mapped),
+      .train_status(train_csr_status),
+      .train_cfg   (csr_train),
+      .wdqs_req    (csr_train_wdqs_req),
+      .deskew_req  (csr_train_deskew_req)
+  );
+
+  chw_csr_pwr #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_pwr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .word        (global_word),
+      .write_en    (global_write),
+      .write_word  (write_word),
+      .write_strobe(pstrb),
+      .read_word   (pwr_read),
+      .word_mapped (pwr_mapped),
+      .pwr_status  (pwr_csr_status),
+      .pwr_cfg     (csr_pwr),
+      .sr_enter    (csr_pwr_sr_enter),
+      .sr_exit     (csr_pwr_sr_exit)
+  );
+
+  // ---------------------------------------------------------------------------
   // Error logs
 
   logic [EVENT_CLASSES-1:0][NUM_PORTS-1:0] event_valid;
@@ -421,7 +459,7 @@ module chw_csr
   logic [EVENT_CLASSES-1:0][SOURCE_BITS-1:0] log_source;
   logic [EVENT_CLASSES-1:0][DETAIL_BITS-1:0] log_detail;
   logic [EVENT_CLASSES-1:0] log_event;
-  logic [EVENT_CLASSES-1:0] count_clear;
+  logic [EVENT_CLASSES-1:0][COUNT_BYTES-1:0] count_clear;
 
   always_comb begin
     event_valid  = '0;
@@ -450,16 +488,25 @@ module chw_csr
       event_valid[EVT_DECERR][port] = axi_csr_decerr[port];
     end
 
+    // Training failures of both PCs of a channel are counted, and LAST names
+    // the channel with the PC in the detail
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      event_valid[EVT_TRAIN_FAIL][port] = train_csr_result[port].fail;
+      event_source[EVT_TRAIN_FAIL][port] = SOURCE_BITS'(port / 2);
+      event_detail[EVT_TRAIN_FAIL][port] = DETAIL_BITS'({
+        train_csr_result[port].fail_groups, 5'd0, train_csr_result[port].fail_kind, 1'(port % 2)
+      });
+    end
+
     // DERR is the expected result of the WDQS-to-CK sweep
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       event_valid[EVT_AERR][channel] = |phy_aerr[channel];
       event_detail[EVT_AERR][channel] = DETAIL_BITS'(phy_aerr[channel]);
-      event_valid[EVT_TRAIN_FAIL][channel] = train_csr_fail[channel];
       event_valid[EVT_REFRESH_ALARM][channel] = |refresh_csr_debt_alarm[channel];
       event_detail[EVT_REFRESH_ALARM][channel] = DETAIL_BITS'(refresh_csr_debt_alarm[channel]);
       for (int pc = 0; pc < 2; pc++) begin
         event_valid[EVT_DERR][2*channel+pc] = (|phy_derr[channel][pc]) &&
-            !train_csr_wdqs_busy[channel];
+            !train_csr_status[channel].wdqs_busy;
         event_detail[EVT_DERR][2*channel+pc] = DETAIL_BITS'(phy_derr[channel][pc]);
       end
     end
@@ -474,8 +521,9 @@ module chw_csr
 
   always_comb begin
     for (int event_class = 0; event_class < EVENT_CLASSES; event_class++) begin
-      count_clear[event_class] = global_write &&
-          (global_word == WORD_ERR_FIRST + WORD_BITS'(2 * event_class));
+      count_clear[event_class] = (global_write &&
+          (global_word == WORD_ERR_FIRST + WORD_BITS'(2 * event_class))) ?
+          pstrb[COUNT_BYTES-1:0] : '0;
     end
   end
 
@@ -573,11 +621,6 @@ module chw_csr
             refresh_q.level[global_word[1:0]].imt
           };
         end
-        WORD_PWR_IDLE: global_read = {power_q.sr_idle, power_q.pd_idle};
-        WORD_PWR_SR_REQ: global_read = 32'(power_q.sr_req);
-        WORD_DESKEW_INTERVAL: global_read = 32'(deskew_q.interval);
-        WORD_DESKEW_LENGTH: global_read = 32'(deskew_q.length);
-        WORD_DESKEW_GAP: global_read = 32'(deskew_q.gap);
         WORD_T_RL: global_read = 32'(timing_q.rl);
         WORD_T_WL: global_read = 32'(timing_q.wl);
         WORD_T_RAS: global_read = 32'(timing_q.ras_h);
@@ -608,7 +651,11 @@ module chw_csr
         WORD_T_AP_WR: global_read = 32'(timing_q.ap_wr);
         WORD_T_AP_RAS: global_read = 32'(timing_q.ap_ras);
         WORD_T_BG_SEL: global_read = 32'(timing_q.bg_sel);
-        default: global_mapped = 1'b0;
+        default: begin
+          if (pwr_mapped) global_read = pwr_read;
+          else if (train_mapped) global_read = train_read;
+          else global_mapped = 1'b0;
+        end
       endcase
     end
   end
@@ -625,8 +672,6 @@ module chw_csr
   assign csr_arfm_level = arfm_level_out_q;
   assign csr_sched = sched_q;
   assign csr_refresh = refresh_q;
-  assign csr_power = power_q;
-  assign csr_deskew = deskew_q;
   assign irq = irq_q;
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_out

@@ -13,7 +13,7 @@ module chw_csr_errlog
     input  logic [    SOURCES-1:0]                  event_valid,
     input  logic [    SOURCES-1:0][SOURCE_BITS-1:0] event_source,
     input  logic [    SOURCES-1:0][DETAIL_BITS-1:0] event_detail,
-    input  logic                                    count_clear,
+    input  logic [COUNT_BYTES-1:0]                  count_clear,
     output logic [ COUNT_BITS-1:0]                  log_count,
     output logic [SOURCE_BITS-1:0]                  log_source,
     output logic [DETAIL_BITS-1:0]                  log_detail,
@@ -74,14 +74,20 @@ module chw_csr_errlog
   end
 
   // Count and record
-  // A clear in the same cycle as an event keeps that event's count.
-  assign count_base = count_clear ? '0 : count_q;
+  // A clear in the same cycle as an event keeps that event's count. Each byte
+  // of the counter is cleared by its own strobe.
+  always_comb begin
+    for (int lane = 0; lane < COUNT_BYTES; lane++) begin
+      count_base[8*lane+:8] = count_clear[lane] ? 8'd0 : count_q[8*lane+:8];
+    end
+  end
+
   assign count_saturates = count_base > (COUNT_MAX - COUNT_BITS'(reduce_count_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (count_clear || reduce_valid_q) begin
+    end else if ((count_clear != '0) || reduce_valid_q) begin
       count_q <= count_saturates ? COUNT_MAX : count_base + COUNT_BITS'(reduce_count_q);
     end
   end

@@ -5,6 +5,7 @@ package chw_csr_pkg;
 
   localparam int EVENT_CLASSES = 12;
   localparam int COUNT_BITS = 16;
+  localparam int COUNT_BYTES = COUNT_BITS / 8;
   localparam int SOURCE_BITS = 3;
   localparam int DETAIL_BITS = 28;
   localparam int MR_COUNT = 16;
@@ -31,18 +32,6 @@ package chw_csr_pkg;
   localparam logic [DETAIL_BITS-1:0] ILLEGAL_ARFM_LEVEL = DETAIL_BITS'(1);
   localparam logic [DETAIL_BITS-1:0] ILLEGAL_MAP = DETAIL_BITS'(2);
 
-  typedef struct packed {
-    logic [15:0] pd_idle;  // cycles
-    logic [15:0] sr_idle;  // units of 1024 cycles
-    logic [MAX_CHANNELS-1:0] sr_req;
-  } power_cfg_t;
-
-  typedef struct packed {
-    logic [23:0] interval;
-    logic [11:0] length;
-    logic [15:0] gap;
-  } deskew_cfg_t;
-
   // Global block word offsets (byte offset / 4)
   localparam logic [WORD_BITS-1:0] WORD_ID = 8'h00;
   localparam logic [WORD_BITS-1:0] WORD_BUILD = 8'h01;
@@ -62,10 +51,18 @@ package chw_csr_pkg;
   localparam logic [WORD_BITS-1:0] WORD_RAA_LEVEL2 = 8'h1A;
   localparam logic [WORD_BITS-1:0] WORD_RAA_LEVEL3 = 8'h1B;
   localparam logic [WORD_BITS-1:0] WORD_PWR_IDLE = 8'h20;
-  localparam logic [WORD_BITS-1:0] WORD_PWR_SR_REQ = 8'h21;
+  localparam logic [WORD_BITS-1:0] WORD_PWR_CTRL = 8'h21;
+  localparam logic [WORD_BITS-1:0] WORD_PWR_MIN = 8'h22;
+  localparam logic [WORD_BITS-1:0] WORD_PWR_STATUS = 8'h23;
   localparam logic [WORD_BITS-1:0] WORD_DESKEW_INTERVAL = 8'h24;
   localparam logic [WORD_BITS-1:0] WORD_DESKEW_LENGTH = 8'h25;
   localparam logic [WORD_BITS-1:0] WORD_DESKEW_GAP = 8'h26;
+  localparam logic [WORD_BITS-1:0] WORD_TRAIN_CTRL = 8'h27;
+  localparam logic [WORD_BITS-1:0] WORD_TRAIN_STATUS = 8'h28;
+  localparam logic [WORD_BITS-1:0] WORD_WDQS_SWEEP = 8'h29;
+  localparam logic [WORD_BITS-1:0] WORD_WDQS_FILTER = 8'h2A;
+  localparam logic [WORD_BITS-1:0] WORD_DESKEW_SWEEP = 8'h2B;
+  localparam logic [WORD_BITS-1:0] WORD_PWR_COUNT0 = 8'h30;
   localparam logic [WORD_BITS-1:0] WORD_T_RL = 8'h40;
   localparam logic [WORD_BITS-1:0] WORD_T_WL = 8'h41;
   localparam logic [WORD_BITS-1:0] WORD_T_RAS = 8'h42;

@@ -1,19 +1,21 @@
-// Address map and PHY delay registers of one port
+// Address map and PHY delay registers of one port, with training code loads
 module chw_csr_port
   import chw_pkg::*;
   import chw_csr_pkg::*;
 #(
     parameter int SID_BITS = 2
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic       [PORT_WORD_BITS-1:0] word,
-    input  logic                            write_en,
-    input  logic       [              31:0] write_word,
-    output logic       [              31:0] read_word,
-    output logic                            word_mapped,
-    output map_cfg_t                        port_map,
-    output phy_delay_t                      port_delay
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic          [PORT_WORD_BITS-1:0] word,
+    input  logic                               write_en,
+    input  logic          [              31:0] write_word,
+    input  logic          [               3:0] write_strobe,
+    input  train_result_t                      train_result,
+    output logic          [              31:0] read_word,
+    output logic                               word_mapped,
+    output map_cfg_t                           port_map,
+    output phy_delay_t                         port_delay
 );
 
   localparam int LINE_BITS = COL_PAIR_BITS + BA_BITS + SID_BITS + ROW_BITS;
@@ -91,21 +93,44 @@ module chw_csr_port
     end
   end
 
+  // PHY codes
+  // The codes are written byte by byte from PSTRB rather than from the merged
+  // word, because a training load between the setup and access phases makes
+  // the setup-phase copy stale. A load in the same cycle as a write wins for
+  // the codes it loads.
+  phy_delay_t delay_next;
+  logic delay_enable;
+
+  always_comb begin
+    delay_next = delay_q;
+    if (write_en && (word == PWORD_WDQS)) begin
+      if (write_strobe[0]) delay_next.wdqs_code = write_word[DELAY_CODE_BITS-1:0];
+      if (write_strobe[1]) delay_next.wdqs_run = write_word[8+:CK_PER_CYCLE];
+    end
+    for (int group = 0; group < DESKEW_GROUPS; group++) begin
+      if (write_en && write_strobe[group%4]) begin
+        if (word == ((group < 4) ? PWORD_RD_CODE0 : PWORD_RD_CODE1)) begin
+          delay_next.rd_code[group] = write_word[8*(group%4)+:DELAY_CODE_BITS];
+        end
+        if (word == ((group < 4) ? PWORD_WR_CODE0 : PWORD_WR_CODE1)) begin
+          delay_next.wr_code[group] = write_word[8*(group%4)+:DELAY_CODE_BITS];
+        end
+      end
+    end
+
+    if (train_result.load_wdqs) delay_next.wdqs_code = train_result.code.wdqs_code;
+    if (train_result.load_rd) delay_next.rd_code = train_result.code.rd_code;
+    if (train_result.load_wr) delay_next.wr_code = train_result.code.wr_code;
+  end
+
+  assign delay_enable = write_en || train_result.load_wdqs || train_result.load_rd ||
+      train_result.load_wr;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delay_q <= '0;
-    end else if (write_en) begin
-      case (word)
-        PWORD_WDQS: begin
-          delay_q.wdqs_code <= write_word[DELAY_CODE_BITS-1:0];
-          delay_q.wdqs_run  <= write_word[8+:CK_PER_CYCLE];
-        end
-        PWORD_RD_CODE0: delay_q.rd_code[3:0] <= write_word;
-        PWORD_RD_CODE1: delay_q.rd_code[5:4] <= write_word[15:0];
-        PWORD_WR_CODE0: delay_q.wr_code[3:0] <= write_word;
-        PWORD_WR_CODE1: delay_q.wr_code[5:4] <= write_word[15:0];
-        default: ;
-      endcase
+    end else if (delay_enable) begin
+      delay_q <= delay_next;
     end
   end
 

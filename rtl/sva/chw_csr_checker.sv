@@ -3,29 +3,36 @@ module chw_csr_checker
   import chw_pkg::*;
   import chw_csr_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 4
+    parameter int NUM_CHANNELS = 4,
+    localparam int NUM_PORTS = 2 * NUM_CHANNELS
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     psel,
-    input logic                     penable,
-    input logic                     pwrite,
-    input logic [APB_ADDR_BITS-1:0] paddr,
-    input logic [APB_DATA_BITS-1:0] pwdata,
-    input logic [              3:0] pstrb,
-    input logic [APB_DATA_BITS-1:0] prdata,
-    input logic                     pready,
-    input logic                     pslverr,
-    input logic                     write_access,
-    input logic                     irq,
-    input logic [EVENT_CLASSES-1:0] irq_status,
-    input logic [EVENT_CLASSES-1:0] irq_enable,
-    input logic [EVENT_CLASSES-1:0] irq_status_clear_bits,
-    input logic                     init_req,
-    input logic [ NUM_CHANNELS-1:0] update_req,
-    input logic                     arfm_req,
-    input logic [              1:0] arfm_level,
-    input logic                     dev_arfm
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              psel,
+    input logic                              penable,
+    input logic                              pwrite,
+    input logic          [APB_ADDR_BITS-1:0] paddr,
+    input logic          [APB_DATA_BITS-1:0] pwdata,
+    input logic          [              3:0] pstrb,
+    input logic          [APB_DATA_BITS-1:0] prdata,
+    input logic                              pready,
+    input logic                              pslverr,
+    input logic                              write_access,
+    input logic                              irq,
+    input logic          [EVENT_CLASSES-1:0] irq_status,
+    input logic          [EVENT_CLASSES-1:0] irq_enable,
+    input logic          [EVENT_CLASSES-1:0] irq_status_clear_bits,
+    input logic                              init_req,
+    input logic          [ NUM_CHANNELS-1:0] update_req,
+    input logic                              arfm_req,
+    input logic          [              1:0] arfm_level,
+    input logic                              dev_arfm,
+    input logic          [ NUM_CHANNELS-1:0] wdqs_req,
+    input logic          [    NUM_PORTS-1:0] deskew_req,
+    input logic          [ NUM_CHANNELS-1:0] sr_enter,
+    input logic          [ NUM_CHANNELS-1:0] sr_exit,
+    input train_result_t                     train_result         [NUM_PORTS],
+    input phy_delay_t                        port_delay           [NUM_PORTS]
 );
 
   logic [APB_ADDR_BITS+APB_DATA_BITS+4:0] transfer;
@@ -110,6 +117,59 @@ module chw_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n) arfm_req |=> !arfm_req)
   else $error("chw_csr: ARFM request longer than one cycle");
 
+  // Training and power requests
+  property p_pulse(logic [NUM_PORTS-1:0] request);
+    @(posedge clk) disable iff (!rst_n) (request != '0) |=> (request == '0);
+  endproperty
+
+  property p_from_write(logic [NUM_PORTS-1:0] request);
+    @(posedge clk) disable iff (!rst_n) (request != '0) |-> $past(write_access);
+  endproperty
+
+  a_wdqs_req_pulse :
+  assert property (p_pulse(NUM_PORTS'(wdqs_req)))
+  else $error("chw_csr: WDQS training request longer than one cycle");
+
+  a_deskew_req_pulse :
+  assert property (p_pulse(deskew_req))
+  else $error("chw_csr: deskew request longer than one cycle");
+
+  a_sr_enter_pulse :
+  assert property (p_pulse(NUM_PORTS'(sr_enter)))
+  else $error("chw_csr: self-refresh entry request longer than one cycle");
+
+  a_sr_exit_pulse :
+  assert property (p_pulse(NUM_PORTS'(sr_exit)))
+  else $error("chw_csr: self-refresh exit request longer than one cycle");
+
+  a_requests_from_write :
+  assert property (p_from_write(
+      NUM_PORTS'(wdqs_req) | deskew_req | NUM_PORTS'(sr_enter) | NUM_PORTS'(sr_exit)
+  ))
+  else $error("chw_csr: training or power request without a register write");
+
+  a_sr_enter_exit_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) (sr_enter & sr_exit) == '0)
+  else $error("chw_csr: self-refresh entry and exit requested together");
+
+  // A training load wins over a register write in the same cycle
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_load
+    a_load_wdqs :
+    assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_wdqs |=>
+        port_delay[port].wdqs_code == $past(train_result[port].code.wdqs_code))
+    else $error("chw_csr: WDQS code of port %0d not loaded", port);
+
+    a_load_rd :
+    assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_rd |=>
+        port_delay[port].rd_code == $past(train_result[port].code.rd_code))
+    else $error("chw_csr: read codes of port %0d not loaded", port);
+
+    a_load_wr :
+    assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_wr |=>
+        port_delay[port].wr_code == $past(train_result[port].code.wr_code))
+    else $error("chw_csr: write codes of port %0d not loaded", port);
+  end
+
   a_arfm_req_legal :
   assert property (@(posedge clk) disable iff (!rst_n) arfm_req |-> dev_arfm || (arfm_level == 2'b00))
   else $error("chw_csr: ARFM request for a level the device does not have");
@@ -139,5 +199,11 @@ bind chw_csr chw_csr_checker #(
     .update_req           (csr_update_req),
     .arfm_req             (csr_arfm_req),
     .arfm_level           (csr_arfm_level),
-    .dev_arfm             (refresh_q.dev_arfm)
+    .dev_arfm             (refresh_q.dev_arfm),
+    .wdqs_req             (csr_train_wdqs_req),
+    .deskew_req           (csr_train_deskew_req),
+    .sr_enter             (csr_pwr_sr_enter),
+    .sr_exit              (csr_pwr_sr_exit),
+    .train_result         (train_csr_result),
+    .port_delay           (port_delay)
 );

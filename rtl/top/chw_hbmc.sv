@@ -98,10 +98,15 @@ module chw_hbmc
 
   // Training and power states are not built yet: their settings are held in
   // registers only, and no MR8 request or training window is raised
-  chw_csr_pkg::power_cfg_t      csr_power;
-  chw_csr_pkg::deskew_cfg_t     csr_deskew;
-  logic         [NUM_CHANNELS-1:0] train_csr_fail;
-  logic         [NUM_CHANNELS-1:0] train_csr_wdqs_busy;
+  train_cfg_t                   csr_train;
+  logic         [NUM_CHANNELS-1:0] csr_train_wdqs_req;
+  logic         [NUM_PORTS-1:0] csr_train_deskew_req;
+  train_status_t                train_csr_status        [NUM_CHANNELS];
+  train_result_t                train_csr_result        [NUM_PORTS];
+  pwr_cfg_t                     csr_pwr;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
+  pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
   logic                         recfg_csr_fill_done;
   logic                         recfg_refresh_enable    [NUM_CHANNELS];
   logic                         train_recfg_mr8_req     [NUM_CHANNELS];
@@ -164,20 +169,27 @@ module chw_hbmc
       .csr_sched             (csr_sched),
       .csr_refresh           (csr_refresh),
       .csr_delay             (csr_delay),
-      .csr_power             (csr_power),
-      .csr_deskew            (csr_deskew),
+      .csr_train             (csr_train),
+      .csr_train_wdqs_req    (csr_train_wdqs_req),
+      .csr_train_deskew_req  (csr_train_deskew_req),
+      .train_csr_status      (train_csr_status),
+      .train_csr_result      (train_csr_result),
+      .csr_pwr               (csr_pwr),
+      .csr_pwr_sr_enter      (csr_pwr_sr_enter),
+      .csr_pwr_sr_exit       (csr_pwr_sr_exit),
+      .pwr_csr_status        (pwr_csr_status),
       .rdp_csr_events        (rdp_csr_events),
       .axi_csr_decerr        (axi_csr_decerr),
       .phy_aerr              (phy_aerr),
       .phy_derr              (channel_derr),
       .refresh_csr_debt_alarm(refresh_csr_debt_alarm),
-      .train_csr_fail        (train_csr_fail),
-      .train_csr_wdqs_busy   (train_csr_wdqs_busy),
       .irq                   (irq)
   );
 
-  assign train_csr_fail = '0;
-  assign train_csr_wdqs_busy = '0;
+  // Training and power units not wired yet
+  assign train_csr_status = '{default: train_status_t'(0)};
+  assign train_csr_result = '{default: train_result_t'(0)};
+  assign pwr_csr_status = '{default: pwr_status_t'(0)};
   assign recfg_csr_fill_done = &axi_fill_done_flat;
   assign train_recfg_mr8_req = '{default: 1'b0};
   assign train_recfg_wdqs2ck = '{default: 1'b0};

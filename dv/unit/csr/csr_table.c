@@ -47,6 +47,7 @@ int main(int argc, char **argv)
   unsigned queue_depth = (unsigned)strtoul(argv[3], NULL, 0);
   unsigned ports = 2u * channels;
   uint32_t channel_mask = (1u << channels) - 1u;
+  uint32_t port_mask = (1u << ports) - 1u;
   out = fopen(argv[4], "w");
   if (!out) {
     perror(argv[4]);
@@ -87,14 +88,42 @@ int main(int argc, char **argv)
   }
   reg("PWR_IDLE", CHW_HBMC_PWR_IDLE, CHW_HBMC_PWR_IDLE_RESET,
       CHW_HBMC_PWR_IDLE_PD_MASK | CHW_HBMC_PWR_IDLE_SR_MASK, 0, 0);
-  reg("PWR_SR_REQ", CHW_HBMC_PWR_SR_REQ, CHW_HBMC_PWR_SR_REQ_RESET,
-      CHW_HBMC_PWR_SR_REQ_MASK & channel_mask, 0, 0);
+  reg("PWR_CTRL", CHW_HBMC_PWR_CTRL, CHW_HBMC_PWR_CTRL_RESET, 0,
+      (CHW_HBMC_PWR_CTRL_SR_ENTER_MASK & (channel_mask << CHW_HBMC_PWR_CTRL_SR_ENTER_SHIFT)) |
+          (CHW_HBMC_PWR_CTRL_SR_EXIT_MASK & (channel_mask << CHW_HBMC_PWR_CTRL_SR_EXIT_SHIFT)),
+      0);
+  reg("PWR_MIN", CHW_HBMC_PWR_MIN, CHW_HBMC_PWR_MIN_RESET,
+      CHW_HBMC_PWR_MIN_PD_MASK | CHW_HBMC_PWR_MIN_SR_MASK, 0, 0);
+  reg("PWR_STATUS", CHW_HBMC_PWR_STATUS, CHW_HBMC_PWR_STATUS_RESET, 0, 0, 1);
   reg("DESKEW_INTERVAL", CHW_HBMC_DESKEW_INTERVAL, CHW_HBMC_DESKEW_INTERVAL_RESET,
       CHW_HBMC_DESKEW_INTERVAL_MASK, 0, 0);
   reg("DESKEW_LENGTH", CHW_HBMC_DESKEW_LENGTH, CHW_HBMC_DESKEW_LENGTH_RESET,
       CHW_HBMC_DESKEW_LENGTH_MASK, 0, 0);
   reg("DESKEW_GAP", CHW_HBMC_DESKEW_GAP, CHW_HBMC_DESKEW_GAP_RESET, CHW_HBMC_DESKEW_GAP_MASK, 0,
       0);
+  reg("TRAIN_CTRL", CHW_HBMC_TRAIN_CTRL, CHW_HBMC_TRAIN_CTRL_RESET,
+      CHW_HBMC_TRAIN_CTRL_WDQS_AT_INIT | CHW_HBMC_TRAIN_CTRL_DESKEW_AT_INIT,
+      (CHW_HBMC_TRAIN_CTRL_WDQS_REQ_MASK & (channel_mask << CHW_HBMC_TRAIN_CTRL_WDQS_REQ_SHIFT)) |
+          (CHW_HBMC_TRAIN_CTRL_DESKEW_REQ_MASK &
+           (port_mask << CHW_HBMC_TRAIN_CTRL_DESKEW_REQ_SHIFT)),
+      0);
+  reg("TRAIN_STATUS", CHW_HBMC_TRAIN_STATUS, CHW_HBMC_TRAIN_STATUS_RESET, 0, 0, 1);
+  reg("WDQS_SWEEP", CHW_HBMC_WDQS_SWEEP, CHW_HBMC_WDQS_SWEEP_RESET,
+      CHW_HBMC_SWEEP_LOW_MASK | CHW_HBMC_SWEEP_HIGH_MASK | CHW_HBMC_SWEEP_STEP_MASK, 0, 0);
+  reg("WDQS_FILTER", CHW_HBMC_WDQS_FILTER, CHW_HBMC_WDQS_FILTER_RESET,
+      CHW_HBMC_WDQS_FILTER_SETTLE_MASK | CHW_HBMC_WDQS_FILTER_SAMPLES_MASK, 0, 0);
+  reg("DESKEW_SWEEP", CHW_HBMC_DESKEW_SWEEP, CHW_HBMC_DESKEW_SWEEP_RESET,
+      CHW_HBMC_SWEEP_LOW_MASK | CHW_HBMC_SWEEP_HIGH_MASK | CHW_HBMC_SWEEP_STEP_MASK |
+          CHW_HBMC_DESKEW_SWEEP_COARSE_MASK,
+      0, 0);
+  for (unsigned ch = 0; ch < 4u; ch++) {
+    if (ch < channels) {
+      indexed("PWR_COUNT", ch, CHW_HBMC_PWR_COUNT(ch), CHW_HBMC_PWR_COUNT_RESET, 0,
+              CHW_HBMC_PWR_COUNT_PD_MASK | CHW_HBMC_PWR_COUNT_SR_MASK, 1);
+    } else {
+      absent(CHW_HBMC_PWR_COUNT(ch));
+    }
+  }
 
   /* Timing set */
   reg("T_RL", CHW_HBMC_T_RL, CHW_HBMC_T_RL_RESET, CHW_HBMC_T_CK_MASK, 0, 0);
@@ -198,7 +227,7 @@ int main(int argc, char **argv)
   /* Offsets between registers, past the end, and unaligned */
   {
     const uint32_t holes[] = {0x0008u, 0x000Cu, 0x002Cu, 0x003Cu, 0x0048u, 0x0058u, 0x0070u,
-                              0x0088u, 0x009Cu, 0x0178u, 0x01FCu, 0x0260u, 0x03FCu, 0x0500u,
+                              0x00B0u, 0x00BCu, 0x00D0u, 0x0178u, 0x01FCu, 0x0260u, 0x03FCu, 0x0500u,
                               0x0800u, 0x0FFCu, 0x1054u, 0x101Cu, 0x10FCu, 0x1800u, 0x2000u,
                               0x8000u, 0xFFFCu, 0x0001u, 0x0102u, 0x1003u};
     for (unsigned i = 0; i < sizeof holes / sizeof holes[0]; i++) absent(holes[i]);

@@ -1,8 +1,6 @@
 // Register block testbench, driven from the table that the C header produces
 module tb_csr
   import chw_pkg::*;
-  import chw_csr_pkg::power_cfg_t;
-  import chw_csr_pkg::deskew_cfg_t;
 #(
     parameter int NUM_CHANNELS = 4,
     parameter int SID_BITS = 2,
@@ -57,15 +55,20 @@ module tb_csr
   sched_cfg_t csr_sched;
   refresh_cfg_t csr_refresh;
   phy_delay_t csr_delay[NUM_CHANNELS][2];
-  power_cfg_t csr_power;
-  deskew_cfg_t csr_deskew;
+  train_cfg_t csr_train;
+  logic [NUM_CHANNELS-1:0] csr_train_wdqs_req;
+  logic [NUM_PORTS-1:0] csr_train_deskew_req;
+  train_status_t train_csr_status[NUM_CHANNELS];
+  train_result_t train_csr_result[NUM_PORTS];
+  pwr_cfg_t csr_pwr;
+  logic [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
+  logic [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
+  pwr_status_t pwr_csr_status[NUM_CHANNELS];
   rd_events_t rdp_csr_events[NUM_PORTS];
   logic axi_csr_decerr[NUM_PORTS];
   logic [2:0] phy_aerr[NUM_CHANNELS];
   logic [2:0] phy_derr[NUM_CHANNELS][2];
   logic [1:0] refresh_csr_debt_alarm[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] train_csr_fail;
-  logic [NUM_CHANNELS-1:0] train_csr_wdqs_busy;
   logic irq;
 
   chw_csr #(
@@ -101,15 +104,20 @@ module tb_csr
       .csr_sched             (csr_sched),
       .csr_refresh           (csr_refresh),
       .csr_delay             (csr_delay),
-      .csr_power             (csr_power),
-      .csr_deskew            (csr_deskew),
+      .csr_train             (csr_train),
+      .csr_train_wdqs_req    (csr_train_wdqs_req),
+      .csr_train_deskew_req  (csr_train_deskew_req),
+      .train_csr_status      (train_csr_status),
+      .train_csr_result      (train_csr_result),
+      .csr_pwr               (csr_pwr),
+      .csr_pwr_sr_enter      (csr_pwr_sr_enter),
+      .csr_pwr_sr_exit       (csr_pwr_sr_exit),
+      .pwr_csr_status        (pwr_csr_status),
       .rdp_csr_events        (rdp_csr_events),
       .axi_csr_decerr        (axi_csr_decerr),
       .phy_aerr              (phy_aerr),
       .phy_derr              (phy_derr),
       .refresh_csr_debt_alarm(refresh_csr_debt_alarm),
-      .train_csr_fail        (train_csr_fail),
-      .train_csr_wdqs_busy   (train_csr_wdqs_busy),
       .irq                   (irq)
   );
 
@@ -311,8 +319,20 @@ module tb_csr
       phy_derr[channel][1] = '0;
       refresh_csr_debt_alarm[channel] = '0;
     end
-    train_csr_fail = '0;
+    for (int port = 0; port < NUM_PORTS; port++) train_csr_result[port] = '0;
   endtask
+
+  task automatic set_wdqs_busy(input logic [NUM_CHANNELS-1:0] busy);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      train_csr_status[channel].wdqs_busy = busy[channel];
+    end
+  endtask
+
+  // LAST word of a training failure, from the register document's layout
+  function automatic logic [31:0] train_fail_last(input int port, input logic [1:0] kind,
+                                                  input logic [5:0] groups);
+    return (32'(port / 2) << 28) | (32'(groups) << 8) | (32'(kind) << 1) | 32'(port % 2);
+  endfunction
 
   // Drives one cycle of random events with the given density in percent
   task automatic drive_random_events(input int percent, input bit wdqs_busy_random);
@@ -326,7 +346,7 @@ module tb_csr
         last[c][source]  = '0;
       end
     end
-    train_csr_wdqs_busy = wdqs_busy_random ? NUM_CHANNELS'($urandom) : '0;
+    set_wdqs_busy(wdqs_busy_random ? NUM_CHANNELS'($urandom) : '0);
     for (int port = 0; port < NUM_PORTS; port++) begin
       rd_events_t ev;
       ev = '0;
@@ -351,20 +371,26 @@ module tb_csr
       last[c][port] = {1'b0, 3'(port), 3'd0, 25'(ev.line)};
       last[C_SEV][port] = {1'b0, 3'(port), 1'b0, ev.sev_code, 25'(ev.line)};
       last[C_DECERR][port] = {1'b0, 3'(port), 28'd0};
+      if ($urandom_range(99) < percent) begin
+        train_csr_result[port].fail = 1'b1;
+        train_csr_result[port].fail_kind = train_kind_e'($urandom_range(3, 1));
+        train_csr_result[port].fail_groups = 6'($urandom);
+      end
+      valid[C_TRAIN_FAIL][port] = train_csr_result[port].fail;
+      last[C_TRAIN_FAIL][port] = train_fail_last(port, train_csr_result[port].fail_kind,
+                                                 train_csr_result[port].fail_groups);
     end
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if ($urandom_range(99) < percent) phy_aerr[channel] = 3'($urandom_range(7, 1));
       if ($urandom_range(99) < percent) refresh_csr_debt_alarm[channel] = 2'($urandom_range(3, 1));
-      train_csr_fail[channel] = ($urandom_range(99) < percent);
-      valid[C_AERR][channel] = (phy_aerr[channel] != 0);
-      last[C_AERR][channel] = {1'b0, 3'(channel), 25'd0, phy_aerr[channel]};
+      valid[C_AERR][channel]  = (phy_aerr[channel] != 0);
+      last[C_AERR][channel]   = {1'b0, 3'(channel), 25'd0, phy_aerr[channel]};
       valid[C_ALARM][channel] = (refresh_csr_debt_alarm[channel] != 0);
-      last[C_ALARM][channel] = {1'b0, 3'(channel), 26'd0, refresh_csr_debt_alarm[channel]};
-      valid[C_TRAIN_FAIL][channel] = train_csr_fail[channel];
-      last[C_TRAIN_FAIL][channel] = {1'b0, 3'(channel), 28'd0};
+      last[C_ALARM][channel]  = {1'b0, 3'(channel), 26'd0, refresh_csr_debt_alarm[channel]};
       for (int pc = 0; pc < 2; pc++) begin
         if ($urandom_range(99) < percent) phy_derr[channel][pc] = 3'($urandom_range(7, 1));
-        valid[C_DERR][2*channel+pc] = (phy_derr[channel][pc] != 0) && !train_csr_wdqs_busy[channel];
+        valid[C_DERR][2*channel+pc] = (phy_derr[channel][pc] != 0) &&
+            !train_csr_status[channel].wdqs_busy;
         last[C_DERR][2*channel+pc] = {1'b0, 3'(2 * channel + pc), 25'd0, phy_derr[channel][pc]};
       end
     end
@@ -374,7 +400,7 @@ module tb_csr
   task automatic settle_events();
     @(negedge clk);
     clear_event_inputs();
-    train_csr_wdqs_busy = '0;
+    set_wdqs_busy('0);
     repeat (4) @(negedge clk);
   endtask
 
@@ -401,11 +427,21 @@ module tb_csr
   int unsigned update_pulses[NUM_CHANNELS];
   int unsigned arfm_pulses;
   logic [1:0] arfm_pulse_level;
+  int unsigned wdqs_pulses[NUM_CHANNELS];
+  int unsigned deskew_pulses[NUM_PORTS];
+  int unsigned sr_enter_pulses[NUM_CHANNELS];
+  int unsigned sr_exit_pulses[NUM_CHANNELS];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (csr_update_req[channel]) update_pulses[channel]++;
+        if (csr_train_wdqs_req[channel]) wdqs_pulses[channel]++;
+        if (csr_pwr_sr_enter[channel]) sr_enter_pulses[channel]++;
+        if (csr_pwr_sr_exit[channel]) sr_exit_pulses[channel]++;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (csr_train_deskew_req[port]) deskew_pulses[port]++;
       end
       if (csr_arfm_req) begin
         arfm_pulses++;
@@ -489,12 +525,30 @@ module tb_csr
           $sformatf("%s: RAA level %0d", when, level));
     end
     value = mirror[find("PWR_IDLE")];
-    check(csr_power.pd_idle == value[15:0] && csr_power.sr_idle == value[31:16], {
-          when, ": power idle"});
-    check(32'(csr_power.sr_req) == mirror[find("PWR_SR_REQ")], {when, ": self-refresh request"});
-    check(32'(csr_deskew.interval) == mirror[find("DESKEW_INTERVAL"
-          )] && 32'(csr_deskew.length) == mirror[find("DESKEW_LENGTH"
-          )] && 32'(csr_deskew.gap) == mirror[find("DESKEW_GAP")], {when, ": deskew"});
+    check(csr_pwr.pd_idle == value[15:0] && csr_pwr.sr_idle == value[31:16], {when, ": power idle"
+          });
+    value = mirror[find("PWR_MIN")];
+    check(csr_pwr.pd_min == value[7:0] && csr_pwr.sr_min == value[31:16], {
+          when, ": power minimum stays"});
+    check(32'(csr_train.interval) == mirror[find("DESKEW_INTERVAL"
+          )] && 32'(csr_train.length) == mirror[find("DESKEW_LENGTH"
+          )] && 32'(csr_train.gap) == mirror[find("DESKEW_GAP")], {when, ": deskew windows"});
+    value = mirror[find("TRAIN_CTRL")];
+    check(csr_train.wdqs_at_init == value[16] && csr_train.deskew_at_init == value[17], {
+          when, ": training at initialization"});
+    value = mirror[find("WDQS_SWEEP")];
+    check(
+        csr_train.wdqs_low == value[7:0] && csr_train.wdqs_high == value[15:8] &&
+          csr_train.wdqs_step == value[23:16],
+        {when, ": WDQS sweep"});
+    value = mirror[find("WDQS_FILTER")];
+    check(csr_train.settle == value[7:0] && csr_train.samples == value[15:8], {when, ": WDQS filter"
+          });
+    value = mirror[find("DESKEW_SWEEP")];
+    check(
+        csr_train.deskew_low == value[7:0] && csr_train.deskew_high == value[15:8] &&
+          csr_train.deskew_step == value[23:16] && csr_train.coarse_step == value[31:24],
+        {when, ": deskew sweep"});
 
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       for (int n = 0; n < 16; n++) begin
@@ -551,6 +605,10 @@ module tb_csr
     end
     check(!csr_init_req && update_pulses.sum() == 0 && arfm_pulses == 0,
           "request raised by a PSLVERR write");
+    check(
+        wdqs_pulses.sum() == 0 && deskew_pulses.sum() == 0 && sr_enter_pulses.sum() == 0 &&
+            sr_exit_pulses.sum() == 0,
+        "training or power request raised by a PSLVERR write");
   endtask
 
   // Random data and strobes into every register without side effects
@@ -819,9 +877,21 @@ module tb_csr
     end
     check_logs("after interrupt trials");
 
-    // Count clears with any write
+    // Count clears, one byte per strobe; a write without strobes clears nothing
     for (int c = 0; c < CLASSES; c++) begin
       apb_write(offset_of($sformatf("ERR_COUNT%0d", c)), 32'h0, 4'h0);
+    end
+    check_logs("after count writes without strobes");
+    for (int c = 0; c < CLASSES; c++) begin
+      logic [3:0] strobe;
+      strobe = (c == 0) ? 4'b0001 : (c == 1) ? 4'b0010 : 4'($urandom);
+      apb_write(offset_of($sformatf("ERR_COUNT%0d", c)), 32'h0, strobe);
+      if (strobe[0]) model_count[c] &= ~32'h00FF;
+      if (strobe[1]) model_count[c] &= ~32'hFF00;
+    end
+    check_logs("after count clears by byte");
+    for (int c = 0; c < CLASSES; c++) begin
+      apb_write(offset_of($sformatf("ERR_COUNT%0d", c)), 32'h0, 4'b0011);
       model_count[c] = 0;
     end
     check_logs("after count clears");
@@ -982,6 +1052,437 @@ module tb_csr
     expect_read(offset_of("T_FAW"), 32'd30, "write right after reset");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Training and power registers
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int lane = 0; lane < 4; lane++) mask[8*lane+:8] = {8{strobe[lane]}};
+    return mask;
+  endfunction
+
+  // Register write into the mirror, as the generic test does
+  function automatic void mirror_write(input string name, input logic [31:0] data,
+                                       input logic [3:0] strobe);
+    int index;
+    logic [31:0] mask;
+    index = find(name);
+    mask = reg_writable[index] & strobe_mask(strobe);
+    mirror[index] = (mirror[index] & ~mask) | (data & mask);
+  endfunction
+
+  // W1P requests: one pulse per written one, strobes honoured, nothing read back
+  task automatic test_train_pwr_requests();
+    for (int trial = 0; trial < 24; trial++) begin
+      int unsigned wdqs_before[NUM_CHANNELS];
+      int unsigned deskew_before[NUM_PORTS];
+      int unsigned enter_before[NUM_CHANNELS];
+      int unsigned exit_before[NUM_CHANNELS];
+      logic [31:0] train_data;
+      logic [31:0] pwr_data;
+      logic [3:0] train_strobe;
+      logic [3:0] pwr_strobe;
+      foreach (wdqs_before[channel]) begin
+        wdqs_before[channel]  = wdqs_pulses[channel];
+        enter_before[channel] = sr_enter_pulses[channel];
+        exit_before[channel]  = sr_exit_pulses[channel];
+      end
+      foreach (deskew_before[port]) deskew_before[port] = deskew_pulses[port];
+      train_data   = $urandom;
+      pwr_data     = $urandom;
+      train_strobe = (trial < 4) ? 4'hF : 4'($urandom);
+      pwr_strobe   = (trial < 4) ? 4'hF : 4'($urandom);
+
+      apb_write(offset_of("TRAIN_CTRL"), train_data, train_strobe);
+      mirror_write("TRAIN_CTRL", train_data, train_strobe);
+      apb_write(offset_of("PWR_CTRL"), pwr_data, pwr_strobe);
+      repeat (3) @(negedge clk);
+
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        bit enter;
+        bit leave;
+        enter = pwr_strobe[0] && pwr_data[channel];
+        leave = pwr_strobe[1] && pwr_data[8+channel];
+        check(
+            wdqs_pulses[channel] - wdqs_before[channel] == 32'(train_strobe[0] &&
+                                                                train_data[channel]),
+            $sformatf(
+            "WDQS request of channel %0d, data 0x%08x strobe %x", channel, train_data, train_strobe
+            ));
+        check(sr_enter_pulses[channel] - enter_before[channel] == 32'(enter && !leave), $sformatf(
+              "SR_ENTER of channel %0d, data 0x%08x strobe %x", channel, pwr_data, pwr_strobe));
+        check(sr_exit_pulses[channel] - exit_before[channel] == 32'(leave), $sformatf(
+              "SR_EXIT of channel %0d, data 0x%08x strobe %x", channel, pwr_data, pwr_strobe));
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        check(
+            deskew_pulses[port] - deskew_before[port] == 32'(train_strobe[1] && train_data[8+port]),
+            $sformatf(
+            "deskew request of port %0d, data 0x%08x strobe %x", port, train_data, train_strobe));
+      end
+      expect_read(offset_of("TRAIN_CTRL"), mirror[find("TRAIN_CTRL")], "TRAIN_CTRL after requests");
+      expect_read(offset_of("PWR_CTRL"), 32'h0, "PWR_CTRL reads 0");
+      test_outputs_follow($sformatf("request trial %0d", trial));
+    end
+  endtask
+
+  // Status registers follow their inputs and ignore writes
+  task automatic test_train_pwr_status();
+    for (int trial = 0; trial < 16; trial++) begin
+      logic [31:0] train_expected;
+      logic [31:0] pwr_expected;
+      train_expected = '0;
+      pwr_expected   = '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        train_csr_status[channel] = train_status_t'($urandom);
+        pwr_csr_status[channel] = '0;
+        pwr_csr_status[channel].state = pwr_state_e'($urandom_range(3));
+        train_expected[channel] = train_csr_status[channel].wdqs_busy;
+        for (int pc = 0; pc < 2; pc++) begin
+          train_expected[8+2*channel+pc]  = train_csr_status[channel].deskew_busy[pc];
+          train_expected[16+2*channel+pc] = train_csr_status[channel].wdqs_fail[pc];
+          train_expected[24+2*channel+pc] = train_csr_status[channel].deskew_fail[pc];
+        end
+        pwr_expected[2*channel+:2] = 2'(pwr_csr_status[channel].state);
+      end
+      expect_read(offset_of("TRAIN_STATUS"), train_expected, "TRAIN_STATUS");
+      expect_read(offset_of("PWR_STATUS"), pwr_expected, "PWR_STATUS");
+      apb_write(offset_of("TRAIN_STATUS"), $urandom, 4'($urandom));
+      apb_write(offset_of("PWR_STATUS"), $urandom, 4'($urandom));
+      expect_read(offset_of("TRAIN_STATUS"), train_expected, "TRAIN_STATUS after a write");
+      expect_read(offset_of("PWR_STATUS"), pwr_expected, "PWR_STATUS after a write");
+    end
+    foreach (train_csr_status[channel]) train_csr_status[channel] = '0;
+    foreach (pwr_csr_status[channel]) pwr_csr_status[channel] = '0;
+  endtask
+
+  // Entry counters
+  int unsigned pd_model[NUM_CHANNELS];
+  int unsigned sr_model[NUM_CHANNELS];
+
+  function automatic int unsigned saturate(input int unsigned count);
+    return (count > SAT_MAX) ? SAT_MAX : count;
+  endfunction
+
+  task automatic pulse_entries(input int cycles, input int percent);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        pwr_csr_status[channel].pd_entry = ($urandom_range(99) < percent);
+        pwr_csr_status[channel].sr_entry = ($urandom_range(99) < percent);
+        if (pwr_csr_status[channel].pd_entry) pd_model[channel] = saturate(pd_model[channel] + 1);
+        if (pwr_csr_status[channel].sr_entry) sr_model[channel] = saturate(sr_model[channel] + 1);
+      end
+    end
+    @(negedge clk);
+    foreach (pwr_csr_status[channel]) pwr_csr_status[channel] = '0;
+  endtask
+
+  task automatic check_counts(input string what);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      expect_read(offset_of($sformatf("PWR_COUNT%0d", channel)),
+                  (32'(sr_model[channel]) << 16) | 32'(pd_model[channel]), $sformatf(
+                  "%s: PWR_COUNT%0d", what, channel));
+    end
+  endtask
+
+  function automatic void clear_count_model(input int channel, input logic [3:0] strobe);
+    logic [31:0] value;
+    value = ((32'(sr_model[channel]) << 16) | 32'(pd_model[channel])) & ~strobe_mask(strobe);
+    pd_model[channel] = value[15:0];
+    sr_model[channel] = value[31:16];
+  endfunction
+
+  // Counter clear with an entry of the same channel in its access cycle
+  task automatic clear_beside_entry(input int channel, input logic [3:0] strobe);
+    fork
+      apb_write(offset_of($sformatf("PWR_COUNT%0d", channel)), 32'h0, strobe);
+      begin
+        repeat (2) @(negedge clk);
+        pwr_csr_status[channel].pd_entry = 1'b1;
+        pwr_csr_status[channel].sr_entry = 1'b1;
+        @(negedge clk);
+        pwr_csr_status[channel] = '0;
+      end
+    join
+    clear_count_model(channel, strobe);
+    pd_model[channel] = saturate(pd_model[channel] + 1);
+    sr_model[channel] = saturate(sr_model[channel] + 1);
+  endtask
+
+  task automatic test_pwr_counts();
+    foreach (pd_model[channel]) begin
+      pd_model[channel] = 0;
+      sr_model[channel] = 0;
+    end
+    check_counts("after reset");
+    pulse_entries(700, 50);
+    check_counts("after entries");
+
+    // Writes clear the strobed bytes only
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      apb_write(offset_of($sformatf("PWR_COUNT%0d", channel)), 32'hFFFF_FFFF, 4'h0);
+    end
+    check_counts("after writes without strobes");
+    for (int trial = 0; trial < 12; trial++) begin
+      int channel;
+      logic [3:0] strobe;
+      channel = $urandom_range(NUM_CHANNELS - 1);
+      strobe  = (trial < 4) ? 4'(1 << trial) : 4'($urandom);
+      apb_write(offset_of($sformatf("PWR_COUNT%0d", channel)), $urandom, strobe);
+      clear_count_model(channel, strobe);
+      check_counts($sformatf("clear of channel %0d with strobe %x", channel, strobe));
+      pulse_entries(300, 50);
+    end
+
+    // An entry beside its clear is counted
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) clear_beside_entry(channel, 4'hF);
+    check_counts("clear beside an entry");
+    pulse_entries(300, 60);
+    clear_beside_entry(0, 4'b0101);
+    check_counts("partial clear beside an entry");
+
+    // Saturation, then a clear of the high byte lets the count carry again
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      pd_model[channel] = SAT_MAX;
+      sr_model[channel] = SAT_MAX;
+    end
+    @(negedge clk);
+    foreach (pwr_csr_status[channel]) begin
+      pwr_csr_status[channel].pd_entry = 1'b1;
+      pwr_csr_status[channel].sr_entry = 1'b1;
+    end
+    repeat (SAT_MAX + 8) @(negedge clk);
+    foreach (pwr_csr_status[channel]) pwr_csr_status[channel] = '0;
+    check_counts("saturated");
+    apb_write(offset_of("PWR_COUNT0"), 32'h0, 4'b1010);
+    clear_count_model(0, 4'b1010);
+    check_counts("high bytes cleared at saturation");
+    @(negedge clk);
+    pwr_csr_status[0].pd_entry = 1'b1;
+    @(negedge clk);
+    pwr_csr_status[0] = '0;
+    pd_model[0] = saturate(pd_model[0] + 1);
+    check_counts("carry into the high byte");
+  endtask
+
+  // PHY codes of a port as the registers lay them out
+  function automatic void mirror_load(input int port, input train_result_t result);
+    int index;
+    if (result.load_wdqs) begin
+      index = find($sformatf("P%0d_PHY_WDQS", port));
+      mirror[index][7:0] = result.code.wdqs_code;
+    end
+    for (int group = 0; group < 6; group++) begin
+      if (result.load_rd) begin
+        index = find($sformatf("P%0d_PHY_RD_CODE%0d", port, group / 4));
+        mirror[index][8*(group%4)+:8] = result.code.rd_code[group];
+      end
+      if (result.load_wr) begin
+        index = find($sformatf("P%0d_PHY_WR_CODE%0d", port, group / 4));
+        mirror[index][8*(group%4)+:8] = result.code.wr_code[group];
+      end
+    end
+  endfunction
+
+  function automatic train_result_t random_load();
+    train_result_t result;
+    result = '0;
+    result.code = phy_delay_t'({$urandom, $urandom, $urandom, $urandom});
+    result.load_wdqs = 1'($urandom);
+    result.load_rd = 1'($urandom);
+    result.load_wr = 1'($urandom);
+    return result;
+  endfunction
+
+  task automatic check_codes(input int port, input string what);
+    string names[5];
+    names = '{"PHY_WDQS", "PHY_RD_CODE0", "PHY_RD_CODE1", "PHY_WR_CODE0", "PHY_WR_CODE1"};
+    foreach (names[n]) begin
+      string name;
+      name = $sformatf("P%0d_%s", port, names[n]);
+      expect_read(offset_of(name), mirror[find(name)], {what, ": ", name});
+    end
+  endtask
+
+  // Software write of a code register with a load of the same port in its
+  // setup cycle (the write comes later and wins for its bytes) or in its
+  // access cycle (the load wins for the codes it loads)
+  task automatic write_beside_load(input int port, input string name, input logic [31:0] data,
+                                   input logic [3:0] strobe, input train_result_t result,
+                                   input bit in_setup);
+    string full_name;
+    full_name = $sformatf("P%0d_%s", port, name);
+    fork
+      apb_write(offset_of(full_name), data, strobe);
+      begin
+        repeat (in_setup ? 1 : 2) @(negedge clk);
+        train_csr_result[port] = result;
+        @(negedge clk);
+        train_csr_result[port] = '0;
+      end
+    join
+    if (in_setup) begin
+      mirror_load(port, result);
+      mirror_write(full_name, data, strobe);
+    end else begin
+      mirror_write(full_name, data, strobe);
+      mirror_load(port, result);
+    end
+  endtask
+
+  task automatic test_code_loads();
+    string names[5];
+    names = '{"PHY_WDQS", "PHY_RD_CODE0", "PHY_RD_CODE1", "PHY_WR_CODE0", "PHY_WR_CODE1"};
+
+    // Loads alone, one port at a time
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int trial = 0; trial < 6; trial++) begin
+        train_result_t result;
+        result = random_load();
+        @(negedge clk);
+        train_csr_result[port] = result;
+        @(negedge clk);
+        train_csr_result[port] = '0;
+        mirror_load(port, result);
+        check_codes(port, $sformatf("load 0x%0x", {result.load_wdqs, result.load_rd, result.load_wr}
+                    ));
+      end
+    end
+
+    // Every port loads in the same cycle
+    begin
+      train_result_t results[NUM_PORTS];
+      @(negedge clk);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        results[port] = random_load();
+        train_csr_result[port] = results[port];
+      end
+      @(negedge clk);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        train_csr_result[port] = '0;
+        mirror_load(port, results[port]);
+      end
+      for (int port = 0; port < NUM_PORTS; port++) check_codes(port, "loads of every port");
+    end
+
+    // Loads beside software writes of the same port
+    for (int trial = 0; trial < 40; trial++) begin
+      int port;
+      string name;
+      train_result_t result;
+      logic [3:0] strobe;
+      bit in_setup;
+      port = $urandom_range(NUM_PORTS - 1);
+      name = names[$urandom_range(4)];
+      result = random_load();
+      strobe = (trial < 8) ? 4'hF : 4'($urandom);
+      in_setup = (trial % 2 == 1);
+      if (trial < 6) begin
+        result.load_wdqs = 1'b1;
+        result.load_rd   = 1'b1;
+        result.load_wr   = 1'b1;
+      end
+      write_beside_load(port, name, $urandom, strobe, result, in_setup);
+      check_codes(port, $sformatf(
+                  "%s write with strobe %x beside a load in its %s cycle",
+                  name,
+                  strobe,
+                  in_setup ? "setup" : "access"
+                  ));
+    end
+    test_outputs_follow("after code loads");
+  endtask
+
+  // One cycle of training failures, given per port (kind 0 means none)
+  task automatic drive_train_fail(input logic [1:0] kind[NUM_PORTS],
+                                  input logic [5:0] groups[NUM_PORTS]);
+    bit valid[CLASSES][NUM_PORTS];
+    logic [31:0] last[CLASSES][NUM_PORTS];
+    foreach (valid[c, source]) begin
+      valid[c][source] = 1'b0;
+      last[c][source]  = '0;
+    end
+    @(negedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      train_csr_result[port] = '0;
+      if (kind[port] != 0) begin
+        train_csr_result[port].fail = 1'b1;
+        train_csr_result[port].fail_kind = train_kind_e'(kind[port]);
+        train_csr_result[port].fail_groups = groups[port];
+        valid[C_TRAIN_FAIL][port] = 1'b1;
+        last[C_TRAIN_FAIL][port] = train_fail_last(port, kind[port], groups[port]);
+      end
+    end
+    @(negedge clk);
+    clear_event_inputs();
+    model_cycle(valid, last);
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic test_train_fail();
+    logic [1:0] kind[NUM_PORTS];
+    logic [5:0] groups[NUM_PORTS];
+    int last_channel;
+    last_channel = NUM_CHANNELS - 1;
+
+    // One PC alone, then both PCs of a channel together
+    foreach (kind[port]) begin
+      kind[port]   = 2'd0;
+      groups[port] = 6'd0;
+    end
+    kind[2*last_channel+1]   = 2'd2;
+    groups[2*last_channel+1] = 6'b100101;
+    drive_train_fail(kind, groups);
+    check_logs("write deskew failure of PC 1");
+    expect_read(offset_of("ERR_LAST8"), {1'b0, 3'(last_channel), 14'd0, 6'b100101, 5'd0, 2'd2, 1'b1
+                }, "TRAIN_FAIL detail of PC 1");
+    kind[2*last_channel]   = 2'd1;
+    groups[2*last_channel] = 6'd0;
+    kind[2*last_channel+1] = 2'd3;
+    drive_train_fail(kind, groups);
+    check_logs("both PCs of a channel");
+
+    // Two channels: LAST names the lower one
+    foreach (kind[port]) kind[port] = 2'd0;
+    kind[1] = 2'd3;
+    groups[1] = 6'b010000;
+    kind[2*last_channel] = 2'd2;
+    groups[2*last_channel] = 6'b111111;
+    drive_train_fail(kind, groups);
+    check_logs("two channels");
+
+    // A failure that also loads the passing groups' codes
+    begin
+      train_result_t result;
+      result = random_load();
+      result.fail = 1'b1;
+      result.fail_kind = TRAIN_KIND_READ;
+      result.fail_groups = 6'b000110;
+      @(negedge clk);
+      train_csr_result[0] = result;
+      @(negedge clk);
+      clear_event_inputs();
+      mirror_load(0, result);
+      model_count[C_TRAIN_FAIL]  = saturate(model_count[C_TRAIN_FAIL] + 1);
+      model_last[C_TRAIN_FAIL]   = train_fail_last(0, 2'd3, 6'b000110);
+      model_status[C_TRAIN_FAIL] = 1'b1;
+      repeat (3) @(negedge clk);
+      check_logs("failure with a load");
+      check_codes(0, "failure with a load");
+    end
+
+    // Random failures on every port
+    for (int cycle = 0; cycle < 200; cycle++) begin
+      foreach (kind[port]) begin
+        kind[port]   = ($urandom_range(3) == 0) ? 2'($urandom_range(3, 1)) : 2'd0;
+        groups[port] = 6'($urandom);
+      end
+      drive_train_fail(kind, groups);
+    end
+    check_logs("random training failures");
+  endtask
+
   task automatic test_status_inputs();
     logic [31:0] expected;
     for (int trial = 0; trial < 8; trial++) begin
@@ -1020,10 +1521,17 @@ module tb_csr
     recfg_csr_fill_done = 1'b0;
     recfg_csr_update_busy = '0;
     recfg_csr_arfm_busy = 1'b0;
-    train_csr_wdqs_busy = '0;
+    foreach (train_csr_status[channel]) train_csr_status[channel] = '0;
+    foreach (pwr_csr_status[channel]) pwr_csr_status[channel] = '0;
     clear_event_inputs();
     arfm_pulses = 0;
     foreach (update_pulses[channel]) update_pulses[channel] = 0;
+    foreach (wdqs_pulses[channel]) begin
+      wdqs_pulses[channel] = 0;
+      sr_enter_pulses[channel] = 0;
+      sr_exit_pulses[channel] = 0;
+    end
+    foreach (deskew_pulses[port]) deskew_pulses[port] = 0;
     model_clear();
     load_table();
 
@@ -1037,6 +1545,10 @@ module tb_csr
     reset_dut();
     test_reset_values("second");
     test_outputs_follow("second reset");
+    test_train_pwr_requests();
+    test_train_pwr_status();
+    test_code_loads();
+    test_pwr_counts();
     test_requests();
     test_arfm();
     test_map_check();
@@ -1047,6 +1559,7 @@ module tb_csr
     test_events(100, 60);
     test_irq();
     test_clear_collision();
+    test_train_fail();
     test_saturation();
 
     test_reset_mid_access();

@@ -142,7 +142,7 @@ Each line is a check that is unmet, a test that fails, or a part not built.
   random power-up content; software must enable the initialization fill or
   write whole 32 B bursts first.
 - The register block's read data on a write returns the old value of the
-  register, and an error-counter clear ignores PSTRB.
+  register.
 - When several banks need a precharge, the queue takes the lowest bank first,
   not in rotation, and urgent REFpb holds one bank at a time.
 - Later work of the requirements is not started: the IEEE 1500 port master,
