@@ -257,7 +257,7 @@ Each channel's power unit enters power-down after an idle time and self-refresh 
 
 A write to PWR_CTRL that sets both SR_ENTER and SR_EXIT of one channel passes on only the exit, so that a channel is never asked to enter and leave self-refresh in the same cycle. Like the other W1P fields, the requests reach the channels as single-cycle pulses.
 
-An entry is counted in the cycle after the power unit reports it. A clear in the same cycle as an entry still counts that entry, so writing 0x0000FFFF to PWR_COUNT0 while channel 0 enters power-down leaves PD_ENTRIES at 1 and SR_ENTRIES unchanged. PWR_COUNTch of a channel that the build does not have answers PSLVERR.
+An entry is counted in the cycle after the power unit reports it. A clear in the same cycle as an entry still counts that entry, so a write with PSTRB 0x3 to PWR_COUNT0 in the cycle in which channel 0 enters power-down leaves PD_ENTRIES at 1 and SR_ENTRIES unchanged. PWR_COUNTch of a channel that the build does not have answers PSLVERR.
 
 Training
 --------

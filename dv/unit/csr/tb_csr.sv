@@ -1554,6 +1554,7 @@ module tb_csr
     test_map_check();
 
     reset_dut();
+    test_reset_values("third");
     model_clear();
     test_events(300, 10);
     test_events(100, 60);
