@@ -1483,6 +1483,41 @@ module tb_csr
     check_logs("random training failures");
   endtask
 
+  // Loads, failures and entries while reset is asserted are dropped, and a
+  // load in the first cycle after reset is taken
+  task automatic test_reset_with_reports();
+    train_result_t result;
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      train_csr_result[port] = random_load();
+      train_csr_result[port].load_wdqs = 1'b1;
+      train_csr_result[port].fail = 1'b1;
+      train_csr_result[port].fail_kind = TRAIN_KIND_WDQS;
+    end
+    foreach (pwr_csr_status[channel]) begin
+      pwr_csr_status[channel].pd_entry = 1'b1;
+      pwr_csr_status[channel].sr_entry = 1'b1;
+    end
+    repeat (3) @(negedge clk);
+    clear_event_inputs();
+    foreach (pwr_csr_status[channel]) pwr_csr_status[channel] = '0;
+    rst_n = 1'b1;
+    result = random_load();
+    result.load_wdqs = 1'b1;
+    result.load_rd = 1'b1;
+    result.load_wr = 1'b1;
+    train_csr_result[0] = result;
+    @(negedge clk);
+    train_csr_result[0] = '0;
+    for (int index = 0; index < reg_name.size(); index++) mirror[index] = reg_reset[index];
+    mirror_load(0, result);
+    repeat (4) @(negedge clk);
+    for (int index = 0; index < reg_name.size(); index++) begin
+      expect_read(reg_offset[index], mirror[index], {"after reports in reset, ", reg_name[index]});
+    end
+  endtask
+
   task automatic test_status_inputs();
     logic [31:0] expected;
     for (int trial = 0; trial < 8; trial++) begin
@@ -1564,6 +1599,7 @@ module tb_csr
     test_saturation();
 
     test_reset_mid_access();
+    test_reset_with_reports();
     reset_dut();
     test_reset_values("final");
 
