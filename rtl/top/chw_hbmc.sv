@@ -96,12 +96,13 @@ module chw_hbmc
   logic                         recfg_axi_open          [NUM_PORTS];
   logic                         dram_reset_n            [NUM_CHANNELS];
 
-  // Training and power states are not built yet: their settings are held in
-  // registers only, and no MR8 request or training window is raised
-  chw_csr_pkg::power_cfg_t      csr_power;
-  chw_csr_pkg::deskew_cfg_t     csr_deskew;
-  logic         [NUM_CHANNELS-1:0] train_csr_fail;
-  logic         [NUM_CHANNELS-1:0] train_csr_wdqs_busy;
+  // Training is not built yet: its settings are held in registers only, and
+  // no MR8 request or training window is raised
+  train_cfg_t                   csr_train;
+  logic         [NUM_CHANNELS-1:0] csr_train_wdqs_req;
+  logic         [NUM_PORTS-1:0] csr_train_deskew_req;
+  train_status_t                train_csr_status        [NUM_CHANNELS];
+  train_result_t                train_csr_result        [NUM_PORTS];
   logic                         recfg_csr_fill_done;
   logic                         recfg_refresh_enable    [NUM_CHANNELS];
   logic                         train_recfg_mr8_req     [NUM_CHANNELS];
@@ -110,18 +111,12 @@ module chw_hbmc
   logic                         recfg_train_mr8_ack     [NUM_CHANNELS];
   logic                         recfg_train_block       [NUM_CHANNELS];
 
-  // Power states. The register block takes the settings and status once its
-  // power registers land; until then no channel enters a power state.
+  // Power states
   pwr_cfg_t                     csr_pwr;
   logic         [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
   logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
   pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
-
   logic         [NUM_CHANNELS-1:0] recfg_channel_busy;
-
-  assign csr_pwr = '0;
-  assign csr_pwr_sr_enter = '0;
-  assign csr_pwr_sr_exit = '0;
 
   // Events
   rd_events_t                   rdp_csr_events          [NUM_PORTS];
@@ -176,20 +171,26 @@ module chw_hbmc
       .csr_sched             (csr_sched),
       .csr_refresh           (csr_refresh),
       .csr_delay             (csr_delay),
-      .csr_power             (csr_power),
-      .csr_deskew            (csr_deskew),
+      .csr_train             (csr_train),
+      .csr_train_wdqs_req    (csr_train_wdqs_req),
+      .csr_train_deskew_req  (csr_train_deskew_req),
+      .train_csr_status      (train_csr_status),
+      .train_csr_result      (train_csr_result),
+      .csr_pwr               (csr_pwr),
+      .csr_pwr_sr_enter      (csr_pwr_sr_enter),
+      .csr_pwr_sr_exit       (csr_pwr_sr_exit),
+      .pwr_csr_status        (pwr_csr_status),
       .rdp_csr_events        (rdp_csr_events),
       .axi_csr_decerr        (axi_csr_decerr),
       .phy_aerr              (phy_aerr),
       .phy_derr              (channel_derr),
       .refresh_csr_debt_alarm(refresh_csr_debt_alarm),
-      .train_csr_fail        (train_csr_fail),
-      .train_csr_wdqs_busy   (train_csr_wdqs_busy),
       .irq                   (irq)
   );
 
-  assign train_csr_fail = '0;
-  assign train_csr_wdqs_busy = '0;
+  // Training unit not wired yet
+  assign train_csr_status = '{default: train_status_t'(0)};
+  assign train_csr_result = '{default: train_result_t'(0)};
   always_comb begin
     recfg_csr_fill_done = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
