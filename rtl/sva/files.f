@@ -15,3 +15,4 @@ chw_wdp_checker.sv
 chw_rdp_checker.sv
 chw_txq_checker.sv
 chw_pwr_checker.sv
+chw_pwr_channel_checker.sv

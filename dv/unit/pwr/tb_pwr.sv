@@ -433,11 +433,16 @@ module tb_pwr;
   // for self-refresh, and two cycles after an SR_ENTER pulse on an idle channel
   task automatic run_entry_timing();
     longint first_idle;
+    // A refresh candidate inside the idle time does not restart it
     cfg_pwr.pd_idle = 16'd37;
     axi_pwr_busy = 1'b1;
     wait_cycles(5);
     axi_pwr_busy = 1'b0;
     first_idle   = cycle;
+    wait_cycles(12);
+    refresh_pwr_pending = 1'b1;
+    wait_cycles(6);
+    refresh_pwr_pending = 1'b0;
     wait_state(DEV_POWER_DOWN, 200, "pd entry");
     if (hold_rise != first_idle + 37 + 3) begin
       $error("power-down hold at %0d, expected %0d", hold_rise, first_idle + 40);
@@ -449,8 +454,36 @@ module tb_pwr;
     end
     leave_power_state("pd exit");
 
+    // Refresh once per 500 cycles, and once while the idle time runs out,
+    // which holds the entry back until the candidate is gone
     cfg_pwr.pd_idle = 16'd0;
     cfg_pwr.sr_idle = 16'd2;
+    axi_pwr_busy = 1'b1;
+    wait_cycles(3);
+    axi_pwr_busy = 1'b0;
+    first_idle   = cycle;
+    for (int n = 0; n < 4; n++) begin
+      wait_cycles(495);
+      refresh_pwr_pending = 1'b1;
+      wait_cycles(5);
+      refresh_pwr_pending = 1'b0;
+    end
+    wait_cycles(40);
+    refresh_pwr_pending = 1'b1;
+    wait_cycles(20);
+    refresh_pwr_pending = 1'b0;
+    if (pwr_txq_hold) begin
+      $error("self-refresh entry started with a refresh candidate pending");
+      errors++;
+    end
+    wait_state(DEV_SELF_REFRESH, 3000, "sr entry with refresh");
+    if (hold_rise != first_idle + 2060 + 2) begin
+      $error("self-refresh hold at %0d, expected %0d", hold_rise, first_idle + 2062);
+      errors++;
+    end
+    leave_power_state("sr exit with refresh");
+
+    // The same without refresh, for the exact count
     axi_pwr_busy = 1'b1;
     wait_cycles(3);
     axi_pwr_busy = 1'b0;
