@@ -199,7 +199,7 @@ module chw_pwr
   end
 
   // Power command candidate
-  // An entry candidate is withdrawn on any wake; an exit candidate stays
+  // An entry candidate is withdrawn on any wake. An exit candidate stays
   // until it is granted.
   always_comb begin
     cand_next = '0;
