@@ -615,6 +615,51 @@ module tb_pwr;
     end
   endtask
 
+  // A wake two cycles before a grant would come withdraws the candidates and
+  // releases the hold, for each wake and for an entry held in each step
+  task automatic run_cancel();
+    for (int step = 0; step < 2; step++) begin
+      for (int wake = WAKE_AXI; wake <= WAKE_SR_EXIT; wake++) begin
+        wake_e  kind = wake_e'(wake);
+        string  what;
+        longint wake_cycle;
+        what = $sformatf("cancel %s in %s", kind.name(), step == 0 ? "PREab" : "PDE");
+        open_banks_when_free = (step == 0);
+        wait_cycles(4);
+        allow_preab = (step != 0);
+        allow_pwr = 1'b0;
+        cfg_pwr.pd_idle = 16'd5;
+        if (step == 0) begin
+          while (!pwr_pack_row_cand[0].valid && !pwr_pack_row_cand[1].valid) @(negedge clk);
+        end else begin
+          wait_cand(ROW_PDE, 200, what);
+        end
+        set_wake(kind, 1'b1);
+        wake_cycle = cycle;
+        @(negedge clk);
+        set_wake(kind, 1'b0);
+        cfg_pwr.pd_idle = 16'd0;
+        @(negedge clk);
+        if (cycle != wake_cycle + 2 || pwr_txq_hold || pwr_pack_cand.valid ||
+            pwr_pack_row_cand[0].valid || pwr_pack_row_cand[1].valid) begin
+          $error("%s: hold %0b, candidates %0b %0b %0b two cycles after the wake", what,
+                 pwr_txq_hold, pwr_pack_cand.valid, pwr_pack_row_cand[0].valid,
+                 pwr_pack_row_cand[1].valid);
+          errors++;
+        end
+        allow_pwr   = 1'b1;
+        allow_preab = 1'b1;
+        wait_cycles(10);
+        if (dev_state != DEV_ACTIVE) begin
+          $error("%s: entered after the wake", what);
+          errors++;
+          leave_power_state(what);
+        end
+      end
+    end
+    open_banks_when_free = 1'b0;
+  endtask
+
   // Exit grant exactly max(minimum, 2) cycles after the entry with the wake
   // present from the start, and the hold released at the exit time
   task automatic run_min_stay();
@@ -880,6 +925,7 @@ module tb_pwr;
     case (scenario)
       "entry_timing": run_entry_timing();
       "same_cycle": run_same_cycle();
+      "cancel": run_cancel();
       "min_stay": run_min_stay();
       "raa_boundary": run_raa_boundary();
       "reset_states": run_reset_states();
