@@ -363,10 +363,12 @@ Wakes and exit
      - ignored
      - SRX
 
-The exit is granted no earlier than max(PD_MIN, 2) cycles after the PDE grant,
-or max(SR_MIN, 2) cycles after the SRE grant. The floor of 2 cycles comes from
-the registered candidate. A wake that arrives during the minimum stay is kept,
-even if it lasts one cycle. Once the unit offers PDX or SRX the candidate stays
+The exit is granted no earlier than PD_MIN + 1 cycles after the PDE grant, or
+SR_MIN + 1 cycles after the SRE grant, and never earlier than 2 cycles. The extra
+cycle is there because the entry may take half-slot 2 or 4 of its cycle while
+the exit takes half-slot 0, so on the pins PDX follows PDE by at least PD_MIN
+whole cycles (6 x PD_MIN half-slots), and SRX follows SRE by at least SR_MIN. A
+wake that arrives during the minimum stay is kept, even if it lasts one cycle. Once the unit offers PDX or SRX the candidate stays
 until it is granted, and the slot packer grants it ahead of every other source.
 
 After PDX and SRX the slot packer allows only RNOP and CNOP, with valid APAR,
@@ -430,7 +432,7 @@ Registers
    * - PWR_CTRL.SR_EXIT[n]
      - leave self-refresh. It also drops a pending SR_ENTER, cancels an entry not yet granted and restarts the idle time, and it wins over SR_ENTER in the same write
    * - PWR_MIN.PD_MIN, .SR_MIN
-     - minimum stays in cycles, where values below 2 act as 2
+     - minimum stays in cycles on the pins, kept as described above
    * - PWR_STATUS.STATE[n]
      - ACTIVE, POWER_DOWN, SELF_REFRESH or EXITING as above
    * - PWR_COUNT_n

@@ -158,9 +158,10 @@ module chw_pwr
   assign cancel = !idle || csr_pwr_sr_exit;
   assign banks_closed = (settle_q == '0) && (bank_open_q == '0) && (guard_q == '0) &&
       !preab_q[0].valid && !preab_q[1].valid;
-  // The exit candidate is registered, so the earliest exit grant comes two
-  // cycles after the entry grant whatever the minimum says
-  assign stay_done = (stay_q <= STAY_BITS'(2));
+  // The exit is granted at least one cycle past the minimum, because the
+  // entry may sit on half-slot 4 and the stay counts on the pins. The
+  // registered candidate alone makes it two cycles.
+  assign stay_done = (stay_q <= STAY_BITS'(1));
   assign wake_pd = !idle || want_sr || pd_wake_q;
   assign wake_sr = traffic_q || work_q || sr_exit_q || sr_wake_q;
   assign exit_load = ((state_q == STEP_POWER_DOWN) ? EXIT_BITS'(cfg_timing.xp) :

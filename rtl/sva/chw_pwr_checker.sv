@@ -129,8 +129,8 @@ module chw_pwr_checker
   // Minimum stays
   a_min_stay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      exit_grant |-> stay_q >= min_stay_q && stay_q >= COUNT_BITS'(MIN_STAY_CYCLES))
-  else $error("exit after %0d cycles, minimum %0d", stay_q, min_stay_q);
+      exit_grant |-> stay_q > min_stay_q && stay_q >= COUNT_BITS'(MIN_STAY_CYCLES))
+  else $error("exit %0d cycles after the entry, minimum %0d plus one", stay_q, min_stay_q);
 
   // Refresh freeze and RAA clear
   a_self_refresh_level :

@@ -161,9 +161,11 @@ module tb_pwr;
     return k;
   endfunction
 
+  // Grant to grant, so that PDX or SRX follows its entry on the pins by at
+  // least the minimum in whole cycles from any half-slot
   function automatic int min_stay(row_cmd_e entry);
     int minimum = (entry == ROW_PDE) ? int'(cfg_pwr.pd_min) : int'(cfg_pwr.sr_min);
-    return (minimum < 2) ? 2 : minimum;
+    return (minimum < 1) ? 2 : minimum + 1;
   endfunction
 
   function automatic bit raa_long_enough(longint stay_cycles);
@@ -732,7 +734,7 @@ module tb_pwr;
         int level_before;
         stay = bound - less;
         if (stay < 2) continue;
-        cfg_pwr.sr_min = 16'(stay);
+        cfg_pwr.sr_min = 16'(stay - 1);
         clears_before  = raa_clears;
         level_before   = sr_level_cycles;
         pulse_sr_enter();
