@@ -113,13 +113,14 @@ module chw_recfg_lane
 
   assign level_for_op = (op_q == OP_ARFM) ? arfm_level_target : arfm_level_active;
   assign wdqs2ck_for_op = ((op_q == OP_TRAIN_SET) || (op_q == OP_TRAIN_CLEAR)) ?
-      train_value_q : active_mr_q[MR8][0];
+      train_value_q : active_mr_q[MR8][MR8_WDQS2CK];
 
   // MR8 carries the ARFM level and WDQS2CK, which only this unit changes, so
   // the shadow's copy of those bits is ignored.
   always_comb begin
     mr_target = mr_shadow;
-    mr_target[MR8] = {mr_shadow[MR8][7:6], level_for_op, mr_shadow[MR8][3:1], wdqs2ck_for_op};
+    mr_target[MR8][MR8_ARFM_LOW+:2] = level_for_op;
+    mr_target[MR8][MR8_WDQS2CK] = wdqs2ck_for_op;
   end
 
   for (genvar mr = 0; mr < NUM_MRS; mr++) begin : g_changed
@@ -245,7 +246,8 @@ module chw_recfg_lane
           state_next = LANE_HOLD;
           op_next = train_wdqs2ck ? OP_TRAIN_SET : OP_TRAIN_CLEAR;
           train_value_next = train_wdqs2ck;
-        end else if (block_settled_q && !train_active && !active_mr_q[MR8][0] && mod_done) begin
+        end else if (block_settled_q && !train_active && !active_mr_q[MR8][MR8_WDQS2CK] && mod_done)
+        begin
           state_next = (op_q == OP_ARFM) ? LANE_QUIESCE : LANE_HOLD;
         end
       end
@@ -261,8 +263,17 @@ module chw_recfg_lane
         end
       end
 
+      // Leaving WDQS-to-CK mode needs no PREab: every bank is closed since
+      // the set, and the device would not take a PREab in that mode
       LANE_QUIESCE: begin
-        if (settle_q == '0 && txq_idle && !chan_busy) state_next = LANE_PREAB;
+        if (settle_q == '0 && txq_idle && !chan_busy) begin
+          if (op_q == OP_TRAIN_CLEAR) begin
+            state_next = LANE_MRS;
+            mrs_mask_next = NUM_MRS'(1) << MR8;
+          end else begin
+            state_next = LANE_PREAB;
+          end
+        end
       end
 
       LANE_PREAB: begin
@@ -437,9 +448,15 @@ module chw_recfg_lane
   assign timing = timing_q;
   assign dp = dp_q;
   // The initial MRS sequence runs quiesced: the DRAM is out of reset, but the
-  // queues may not issue until the first commit
-  assign mode = (state_q inside {LANE_RESET, LANE_POWER_UP}) ? MODE_RESET :
-      ((!initialized_q || quiesced_q) ? MODE_QUIESCED : MODE_NORMAL);
+  // queues may not issue until the first commit. WDQS-to-CK mode follows the
+  // MR file, from the grant of the MRS that sets WDQS2CK to the grant of the
+  // one that clears it.
+  always_comb begin
+    if (state_q inside {LANE_RESET, LANE_POWER_UP}) mode = MODE_RESET;
+    else if (active_mr_q[MR8][MR8_WDQS2CK]) mode = MODE_WDQS_TRAIN;
+    else if (!initialized_q || quiesced_q) mode = MODE_QUIESCED;
+    else mode = MODE_NORMAL;
+  end
   assign txq_quiesce = !initialized_q || quiesce_q;
   assign refresh_enable = initialized_q;
   assign refresh_hold = hold_state;

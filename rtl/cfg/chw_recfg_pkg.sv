@@ -5,6 +5,11 @@ package chw_recfg_pkg;
   localparam int MR_INDEX_BITS = 4;
   localparam int MR8 = 8;
 
+  // MR8 fields that only the sequencer writes (HBM3 operations chapter,
+  // WDQS-to-CK alignment training)
+  localparam int MR8_WDQS2CK = 3;
+  localparam int MR8_ARFM_LOW = 4;
+
   // Cycles from RESET_n release to the first MRS (fixed, no register)
   localparam int POWER_UP_CYCLES = 200;
 

@@ -72,9 +72,17 @@ module chw_recfg_checker
     else $error("port opened without its fill request");
   end
 
+  // Inside WDQS-to-CK mode only the MR8 write that ends it
   a_mrs_quiesced_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) mrs_cand.valid |-> mode == MODE_QUIESCED)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrs_cand.valid |-> mode == MODE_QUIESCED || (mode == MODE_WDQS_TRAIN &&
+      mrs_cand.req.mr_addr == 5'(MR8) && !mrs_cand.req.mr_op[MR8_WDQS2CK]))
   else $error("MRS candidate outside the quiesced mode");
+
+  a_wdqs_mode_follows_training :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode == MODE_WDQS_TRAIN |-> op_q inside {OP_TRAIN_SET, OP_TRAIN_CLEAR})
+  else $error("WDQS-to-CK mode outside a training MR8 sequence");
 
   a_mrs_grant_has_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) mrs_grant |-> mrs_cand.valid);

@@ -168,6 +168,12 @@ module tb_recfg
     return t;
   endfunction
 
+  // MR8 with the ARFM level in OP[5:4] and WDQS2CK in OP3 (HBM3 operations
+  // chapter, WDQS-to-CK alignment training)
+  function automatic int mr8_value(logic [7:0] shadow, logic [1:0] level, logic wdqs2ck);
+    return int'({shadow[7:6], level, wdqs2ck, shadow[2:0]});
+  endfunction
+
   function automatic dp_cfg_t expected_dp(logic [7:0] mr0, logic ecc);
     dp_cfg_t d;
     d.rd_dbi = mr0[0];
@@ -229,7 +235,10 @@ module tb_recfg
       end
       if (recfg_pack_mrs_cand[ch].valid) begin
         check(dram_reset_n[ch], "MRS with RESET_n low");
-        check(recfg_mode[ch] == MODE_QUIESCED, "MRS offered outside the quiesced mode");
+        // Only the MR8 write that ends WDQS-to-CK mode is offered inside it
+        check(recfg_mode[ch] == MODE_QUIESCED || (recfg_mode[ch] == MODE_WDQS_TRAIN &&
+              recfg_pack_mrs_cand[ch].req.mr_addr == 5'd8 && !recfg_pack_mrs_cand[ch].req.mr_op[3]),
+              "MRS offered outside the quiesced mode");
         check(!recfg_pack_row_cand[ch][0].valid && !recfg_pack_row_cand[ch][1].valid,
               "MRS presented beside a PREab");
       end
@@ -345,8 +354,7 @@ module tb_recfg
       for (int mr = 0; mr < 16; mr++) begin
         addrs.push_back(mr);
         ops.push_back(
-            (mr == 8) ? int'({csr_mr_shadow[ch][8][7:6], csr_arfm_level,
-                                        csr_mr_shadow[ch][8][3:1], 1'b0}) :
+            (mr == 8) ? mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b0) :
                                   int'(csr_mr_shadow[ch][mr]));
       end
       check_mrs(ch, 0, addrs, ops, "init");
@@ -450,7 +458,7 @@ module tb_recfg
       int addrs[$];
       int ops  [$];
       addrs = '{8};
-      ops   = '{int'({csr_mr_shadow[c][8][7:6], 2'd2, csr_mr_shadow[c][8][3:1], 1'b0})};
+      ops   = '{mr8_value(csr_mr_shadow[c][8], 2'd2, 1'b0)};
       check_mrs(c, first[c], addrs, ops, "ARFM");
       if (mrs_log[c].size() > first[c]) begin
         check(mrs_log[c][first[c]].cycle > last_drain_done, "MR8 after the drain of every channel");
@@ -488,6 +496,7 @@ module tb_recfg
     while (ack_count[ch] == 0 && cycle < 100000) step();
     train_recfg_mr8_req[ch] = 1'b0;
     run(200);
+    check(recfg_mode[ch] == MODE_WDQS_TRAIN, "WDQS-to-CK mode after the WDQS2CK set");
 
     // WDQS2CK clear, then training ends
     train_recfg_wdqs2ck[ch] = 1'b0;
@@ -502,8 +511,8 @@ module tb_recfg
 
     addrs = '{8, 8, 2};
     ops = '{
-        int'({csr_mr_shadow[ch][8][7:6], csr_arfm_level, csr_mr_shadow[ch][8][3:1], 1'b1}),
-        int'({csr_mr_shadow[ch][8][7:6], csr_arfm_level, csr_mr_shadow[ch][8][3:1], 1'b0}),
+        mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b1),
+        mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b0),
         8'd17
     };
     check(mrs_log[ch].size() - first == 3, "set, clear and update MRS written");
