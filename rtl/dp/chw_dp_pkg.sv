@@ -62,6 +62,20 @@ package chw_dp_pkg;
     logic [SEV_BITS-1:0] sev_code;
   } rd_burst_info_t;
 
+  // Training pattern A: pin p of the 34 (DQ0 to DQ31, then ECC0 and ECC1)
+  // carries (ui + p) & 1, so every pin toggles in every UI. Pattern B is its
+  // inverse.
+  function automatic burst_t train_pattern(input logic inverse);
+    burst_t pattern;
+    for (int ui = 0; ui < BURST_UI; ui++) begin
+      for (int pin = 0; pin < DQ_BITS; pin++) pattern.dq[ui][pin] = 1'((ui + pin) % 2) ^ inverse;
+      for (int pin = 0; pin < ECC_BITS; pin++) begin
+        pattern.ecc[ui][pin] = 1'((ui + DQ_BITS + pin) % 2) ^ inverse;
+      end
+    end
+    return pattern;
+  endfunction
+
   // DBIac rule for a received byte against the previous UI on the bus
   function automatic logic dbi_rule(input logic [7:0] data, input logic [7:0] previous,
                                     input logic previous_dbi);

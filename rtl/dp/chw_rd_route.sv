@@ -15,6 +15,7 @@ module chw_rd_route
     input  logic           [              1:0] burst_corrected,
     input  logic           [              1:0] burst_uncorrectable,
     input  rd_burst_info_t [              1:0] burst_info,
+    input  burst_ecc_t     [              1:0] burst_ecc,
     output logic                               rdp_axi_rob_valid,
     output qidx_t                              rdp_axi_rob_row,
     output logic           [AXI_DATA_BITS-1:0] rdp_axi_rob_data,
@@ -27,6 +28,7 @@ module chw_rd_route
     output logic                               rdp_train_valid,
     output qidx_t                              rdp_train_index,
     output logic           [BURST_BYTES*8-1:0] rdp_train_data,
+    output burst_ecc_t                         rdp_train_ecc,
     output logic                               rdp_train_error,
     output rd_events_t                         rdp_csr_events,
     output logic                               route_busy
@@ -50,6 +52,7 @@ module chw_rd_route
     qidx_t index;
     logic half;
     burst_dq_t data;
+    burst_ecc_t ecc;
     logic uncorrectable;
     logic error;
   } half_entry_t;
@@ -207,6 +210,7 @@ module chw_rd_route
           index: burst_info[i].tag.index,
           half: burst_info[i].tag.half,
           data: burst_data[i],
+          ecc: burst_ecc[i],
           uncorrectable: burst_uncorrectable[i],
           error: burst_error[i] || burst_info[i].dbi_error || burst_info[i].dpar_error
       };
@@ -238,6 +242,7 @@ module chw_rd_route
   assign rdp_train_valid = half_out_valid && (half_out.dest == TAG_TRAIN);
   assign rdp_train_index = half_out.index;
   assign rdp_train_data = half_out.data;
+  assign rdp_train_ecc = half_out.ecc;
   assign rdp_train_error = half_out.error;
 
   // Events, one report per burst. Training reads probe the eye on purpose

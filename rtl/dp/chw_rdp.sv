@@ -31,6 +31,7 @@ module chw_rdp
     output logic                           rdp_train_valid,
     output qidx_t                          rdp_train_index,
     output logic       [BURST_BYTES*8-1:0] rdp_train_data,
+    output burst_ecc_t                     rdp_train_ecc,
     output logic                           rdp_train_error,
     input  logic                           dbi_state_reset,
     output rd_events_t                     rdp_csr_events,
@@ -68,7 +69,12 @@ module chw_rdp
   rd_tag_entry_t [1:0] tag_head;
   logic [$clog2(TAG_QUEUE_DEPTH+1)-1:0] tag_count;
 
-  // Capture and decode
+  // Capture and decode. The ECC pins ride beside the burst info for training.
+  typedef struct packed {
+    burst_ecc_t ecc;
+    rd_burst_info_t info;
+  } decode_side_t;
+
   logic capture_busy;
   logic [1:0] captured_valid;
   burst_t [1:0] captured_data;
@@ -79,6 +85,9 @@ module chw_rdp
   logic [1:0] decoded_corrected;
   logic [1:0] decoded_uncorrectable;
   rd_burst_info_t [1:0] decoded_info;
+  decode_side_t [1:0] decode_side_in;
+  decode_side_t [1:0] decode_side_out;
+  burst_ecc_t [1:0] decoded_ecc;
   logic [1:0] decode_busy_q;
   logic route_busy;
 
@@ -190,8 +199,12 @@ module chw_rdp
   // Decode lanes. Training reads pass uncorrected so that the training
   // engine sees each deskew group's own errors.
   for (genvar lane = 0; lane < 2; lane++) begin : g_decode
+    assign decode_side_in[lane] = '{ecc: captured_data[lane].ecc, info: captured_info[lane]};
+    assign decoded_info[lane] = decode_side_out[lane].info;
+    assign decoded_ecc[lane] = decode_side_out[lane].ecc;
+
     chw_rs_decode #(
-        .SIDE_BITS($bits(rd_burst_info_t))
+        .SIDE_BITS($bits(decode_side_t))
     ) u_rs_decode (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -199,13 +212,13 @@ module chw_rdp
         .in_check         (cfg_dp.ecc && (captured_info[lane].tag.dest != TAG_TRAIN)),
         .in_data          (captured_data[lane].dq),
         .in_ecc           (captured_data[lane].ecc),
-        .in_side          (captured_info[lane]),
+        .in_side          (decode_side_in[lane]),
         .out_valid        (decoded_valid[lane]),
         .out_data         (decoded_data[lane]),
         .out_error        (decoded_error[lane]),
         .out_corrected    (decoded_corrected[lane]),
         .out_uncorrectable(decoded_uncorrectable[lane]),
-        .out_side         (decoded_info[lane])
+        .out_side         (decode_side_out[lane])
     );
   end
 
@@ -225,6 +238,7 @@ module chw_rdp
       .burst_corrected       (decoded_corrected),
       .burst_uncorrectable   (decoded_uncorrectable),
       .burst_info            (decoded_info),
+      .burst_ecc             (decoded_ecc),
       .rdp_axi_rob_valid     (rdp_axi_rob_valid),
       .rdp_axi_rob_row       (rdp_axi_rob_row),
       .rdp_axi_rob_data      (rdp_axi_rob_data),
@@ -237,6 +251,7 @@ module chw_rdp
       .rdp_train_valid       (rdp_train_valid),
       .rdp_train_index       (rdp_train_index),
       .rdp_train_data        (rdp_train_data),
+      .rdp_train_ecc         (rdp_train_ecc),
       .rdp_train_error       (rdp_train_error),
       .rdp_csr_events        (rdp_csr_events),
       .route_busy            (route_busy)

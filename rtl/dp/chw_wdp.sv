@@ -4,6 +4,7 @@
 // its start CK in a delay line, which brings the burst to the output register
 // in frame time at WL. DBIac runs over the cycle's twelve UI as a chain of
 // flip decisions, each UI choosing between its two answers by its predecessor.
+// A training WR sends a fixed pattern with its own ECC bits instead.
 module chw_wdp
   import chw_pkg::*;
   import chw_dp_pkg::*;
@@ -38,6 +39,8 @@ module chw_wdp
     cslot_t slot;
     win_t   win_slot;
     logic   half;
+    logic   train;
+    logic   pattern_b;
   } wr_grant_t;
 
   // Staging
@@ -130,7 +133,9 @@ module chw_wdp
             valid: 1'b1,
             slot: ordered_grant[i].slot,
             win_slot: ordered_grant[i].win_slot,
-            half: ordered_grant[i].req.col[0]
+            half: ordered_grant[i].req.col[0],
+            train: ordered_grant[i].tag.dest == TAG_TRAIN,
+            pattern_b: ordered_grant[i].tag.half
         };
       end
     end
@@ -163,11 +168,14 @@ module chw_wdp
     end
   end
 
-  // Burst queue, filled from the slot holding in the cycle after the grant
+  // Burst queue, filled from the slot holding in the cycle after the grant.
+  // The ECC pins idle low with ECC off, except for the training pattern.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       queue_push[i] = wr_grant_q[i].valid;
       queue_push_data[i] = hold_q[wr_grant_q[i].win_slot][wr_grant_q[i].half];
+      if (!cfg_dp.ecc) queue_push_data[i].ecc = '0;
+      if (wr_grant_q[i].train) queue_push_data[i] = train_pattern(wr_grant_q[i].pattern_b);
     end
   end
 
@@ -262,7 +270,7 @@ module chw_wdp
         for (int byte_lane = 0; byte_lane < DBI_BITS; byte_lane++) begin
           phy_wr_d.dq[ui][8*byte_lane+:8] = ui_dq[ui][8*byte_lane+:8] ^ {8{invert[ui+1][byte_lane]}};
         end
-        phy_wr_d.ecc[ui] = cfg_dp.ecc ? ui_ecc[ui] : '0;
+        phy_wr_d.ecc[ui] = ui_ecc[ui];
         // An inverted byte keeps its parity, so the raw data gives the DQ share
         phy_wr_d.dpar[ui] = cfg_dp.wr_dpar
             && ((^ui_dq[ui]) ^ (^phy_wr_d.dbi[ui]) ^ (^phy_wr_d.ecc[ui]));

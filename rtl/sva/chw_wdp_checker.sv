@@ -26,13 +26,16 @@ module chw_wdp_checker
   logic [WINDOW_DEPTH-1:0] staged_q;
   logic [WINDOW_DEPTH-1:0] released;
   logic [1:0] is_write;
+  logic [1:0] is_queue_write;
 
-  // Slots holding staged data until their last WR grant
+  // Slots holding staged data until their last WR grant. Training writes
+  // carry a fixed pattern and use no slot.
   always_comb begin
     released = '0;
     for (int i = 0; i < 2; i++) begin
       is_write[i] = pack_pc_grants.col[i].valid && (pack_pc_grants.col[i].req.cmd == COL_WR);
-      if (is_write[i] && pack_pc_grants.col[i].last)
+      is_queue_write[i] = is_write[i] && (pack_pc_grants.col[i].tag.dest != TAG_TRAIN);
+      if (is_queue_write[i] && pack_pc_grants.col[i].last)
         released[pack_pc_grants.col[i].win_slot] = 1'b1;
     end
   end
@@ -48,7 +51,7 @@ module chw_wdp_checker
   for (genvar i = 0; i < 2; i++) begin : g_grant
     a_write_grant_staged :
     assert property (@(posedge clk) disable iff (!rst_n)
-        is_write[i] |-> staged_q[pack_pc_grants.col[i].win_slot])
+        is_queue_write[i] |-> staged_q[pack_pc_grants.col[i].win_slot])
     else
       $error(
           "WR grant for window slot %0d that holds no staged data", pack_pc_grants.col[i].win_slot

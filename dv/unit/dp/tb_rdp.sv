@@ -1,5 +1,6 @@
 // chw_rdp against a device and PHY model: RL placement of the read enables,
-// read DBIac with its reset events, DPAR, SEV, RS decode and tag routing
+// read DBIac with its reset events, DPAR, SEV, RS decode and tag routing,
+// with the ECC pins of training reads
 module tb_rdp;
 
   import chw_pkg::*;
@@ -49,6 +50,7 @@ module tb_rdp;
     qidx_t index;
     logic half;
     burst_dq_t data;
+    burst_ecc_t ecc;
     bit flag;
   } half_expect_t;
 
@@ -71,6 +73,7 @@ module tb_rdp;
   logic rdp_train_valid;
   qidx_t rdp_train_index;
   logic [BURST_BYTES*8-1:0] rdp_train_data;
+  burst_ecc_t rdp_train_ecc;
   logic rdp_train_error;
   logic dbi_state_reset;
   rd_events_t rdp_csr_events;
@@ -136,6 +139,7 @@ module tb_rdp;
       .rdp_train_valid       (rdp_train_valid),
       .rdp_train_index       (rdp_train_index),
       .rdp_train_data        (rdp_train_data),
+      .rdp_train_ecc         (rdp_train_ecc),
       .rdp_train_error       (rdp_train_error),
       .dbi_state_reset       (dbi_state_reset),
       .rdp_csr_events        (rdp_csr_events),
@@ -227,11 +231,11 @@ module tb_rdp;
         end
       end
       TAG_RMW:
-      fill_expected.push_back('{burst.tag.index, burst.tag.half, data, expected_uncorrectable(burst)
-                              });
+      fill_expected.push_back('{burst.tag.index, burst.tag.half, data, '0,
+                              expected_uncorrectable(burst)});
       default: begin
         train_expected.push_back(
-            '{burst.tag.index, burst.tag.half, data,
+            '{burst.tag.index, burst.tag.half, data, vectors[burst.vector].ecc,
             (cfg_dp.ecc && vectors[burst.vector].status != 0) || burst.wrong_dbi || burst.wrong_dpar
             });
       end
@@ -325,10 +329,11 @@ module tb_rdp;
       end else begin
         want = train_expected.pop_front();
         if (rdp_train_index !== want.index || rdp_train_data !== want.data
-            || rdp_train_error !== want.flag) begin
+            || rdp_train_ecc !== want.ecc || rdp_train_error !== want.flag) begin
           errors++;
-          $error("cycle %0d: training read %0d error %b, expected %0d error %b", cycle,
-                 rdp_train_index, rdp_train_error, want.index, want.flag);
+          $error("cycle %0d: training read %0d ECC %h error %b, expected %0d ECC %h error %b",
+                 cycle, rdp_train_index, rdp_train_ecc, rdp_train_error, want.index, want.ecc,
+                 want.flag);
         end
       end
     end

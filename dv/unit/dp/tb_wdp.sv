@@ -1,4 +1,5 @@
-// chw_wdp against a bus-order model of WL placement, DBIac, ECC and DPAR
+// chw_wdp against a bus-order model of WL placement, DBIac, ECC and DPAR,
+// with training pattern bursts among the queue's writes
 module tb_wdp;
 
   import chw_pkg::*;
@@ -12,6 +13,7 @@ module tb_wdp;
   typedef struct {
     logic [DQ_BITS-1:0]  dq;
     logic [ECC_BITS-1:0] ecc;
+    bit                  train;
   } ui_expect_t;
 
   typedef struct {
@@ -50,6 +52,7 @@ module tb_wdp;
   int double_grant_cycles;
   int spill_bursts;
   int resets;
+  int train_bursts;
   int wl;
 
   chw_wdp u_dut (
@@ -99,7 +102,8 @@ module tb_wdp;
         logic [ECC_BITS-1:0] ecc;
         logic dpar;
         model.encode(expected[index].dq, cfg_dp.wr_dbi, pins, dbi);
-        ecc  = cfg_dp.ecc ? expected[index].ecc : '0;
+        // Training bursts drive their pattern's ECC bits even with ECC off
+        ecc  = (cfg_dp.ecc || expected[index].train) ? expected[index].ecc : '0;
         dpar = cfg_dp.wr_dpar && ((^pins) ^ (^dbi) ^ (^ecc));
         expected.delete(index);
         ui_seen++;
@@ -144,10 +148,47 @@ module tb_wdp;
       longint index;
       index = longint'(start_ck) * UI_PER_CK + ui;
       if (expected.exists(index)) $fatal(1, "testbench placed two bursts on UI %0d", index);
-      expected[index] = '{word.dq[ui], word.ecc[ui]};
+      expected[index] = '{word.dq[ui], word.ecc[ui], 1'b0};
     end
     if ((column_slot + wl) % CK_PER_CYCLE == 2) spill_bursts++;
     bursts_granted++;
+    return grant;
+  endfunction
+
+  // A training WR: pattern A (tag half 0) puts (ui + pin) & 1 on DQ pin 0..31
+  // and ECC pin 32..33, pattern B the inverse
+  function automatic col_grant_t grant_train(input int column_slot);
+    col_grant_t grant;
+    int start_ck;
+    bit pattern_b;
+    pattern_b = 1'($urandom_range(0, 1));
+    grant = '0;
+    grant.valid = 1'b1;
+    grant.req.cmd = COL_WR;
+    grant.req.col = col_t'({$urandom_range(0, 15), pattern_b});
+    grant.slot = cslot_t'(column_slot);
+    grant.win_slot = win_t'($urandom_range(0, WINDOW_DEPTH - 1));
+    grant.tag.dest = TAG_TRAIN;
+    grant.tag.index = qidx_t'($urandom_range(0, 63));
+    grant.tag.half = pattern_b;
+    start_ck = CK_PER_CYCLE * (cycle + 1) + column_slot + wl;
+    for (int ui = 0; ui < BURST_UI; ui++) begin
+      longint index;
+      logic [DQ_BITS-1:0] dq;
+      logic [ECC_BITS-1:0] ecc;
+      index = longint'(start_ck) * UI_PER_CK + ui;
+      if (expected.exists(index)) $fatal(1, "testbench placed two bursts on UI %0d", index);
+      dq  = (ui % 2 == 0) ? 32'haaaa_aaaa : 32'h5555_5555;
+      ecc = (ui % 2 == 0) ? 2'b10 : 2'b01;
+      if (pattern_b) begin
+        dq  = ~dq;
+        ecc = ~ecc;
+      end
+      expected[index] = '{dq, ecc, 1'b1};
+    end
+    if ((column_slot + wl) % CK_PER_CYCLE == 2) spill_bursts++;
+    bursts_granted++;
+    train_bursts++;
     return grant;
   endfunction
 
@@ -172,6 +213,9 @@ module tb_wdp;
           int pick;
           pick = candidates[$urandom_range(0, candidates.size()-1)];
           pack_pc_grants.col[granted] = grant_burst(pick, c);
+          granted++;
+        end else if ($urandom_range(0, 3) == 0) begin
+          pack_pc_grants.col[granted] = grant_train(c);
           granted++;
         end else if ($urandom_range(0, 3) == 0) begin
           pack_pc_grants.col[granted] = '0;
@@ -283,6 +327,7 @@ module tb_wdp;
     double_grant_cycles = 0;
     spill_bursts = 0;
     resets = 0;
+    train_bursts = 0;
     model = new();
     load_codewords("dv/tests/cases/rs_vectors.txt", words);
     for (int row = 0; row < ROWS; row++) begin
@@ -331,14 +376,18 @@ module tb_wdp;
       $error("%0d bursts granted, %0d UI driven and %0d dropped by reset", bursts_granted, ui_seen,
              ui_dropped);
     end
+    if (train_bursts == 0) begin
+      errors++;
+      $error("coverage: no training burst");
+    end
     if (double_grant_cycles == 0 || spill_bursts == 0) begin
       errors++;
       $error("coverage: %0d double grants, %0d bursts across a frame", double_grant_cycles,
              spill_bursts);
     end
     if (errors == 0) begin
-      $display("TEST PASSED: %0d bursts, %0d double grants, %0d across a frame", bursts_granted,
-               double_grant_cycles, spill_bursts);
+      $display("TEST PASSED: %0d bursts (%0d training), %0d double grants, %0d across a frame",
+               bursts_granted, train_bursts, double_grant_cycles, spill_bursts);
     end else begin
       $display("TEST FAILED: %0d errors", errors);
     end
