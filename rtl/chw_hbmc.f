@@ -9,4 +9,5 @@
 -F refresh/files.f
 -F cfg/files_csr.f
 -F cfg/files_recfg.f
+-F train/files.f
 -F top/files.f

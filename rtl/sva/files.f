@@ -14,3 +14,4 @@ chw_dp_queue_checker.sv
 chw_wdp_checker.sv
 chw_rdp_checker.sv
 chw_txq_checker.sv
+chw_train_checker.sv

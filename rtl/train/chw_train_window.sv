@@ -1,0 +1,298 @@
+// Deskew windows of one PC. A window holds the PC's queue, waits until its
+// issue window is empty, closes bank 0 if the queue left it open, opens the
+// training row, writes patterns A and B to columns 0 and 1, reads both back
+// and closes the row before the hold is released. The sweep's codes reach
+// the PHY only after the queue's last data has left the pins. We stop issuing
+// as soon as the close-out would no longer fit into DESKEW_LENGTH, so an
+// aborted window still ends in time.
+module chw_train_window
+  import chw_pkg::*;
+  import chw_train_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Settings
+    input logic    [11:0] length,
+    input logic    [15:0] gap,
+    input row_t           train_row,
+    // Only the latencies and the close-out timings are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input timing_t        cfg_timing,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Sweep steps
+    input  logic        start_allowed,
+    input  logic        step_req,
+    output logic        step_done,
+    output logic        step_aborted,
+    output group_mask_t step_pass,
+
+    // Queue hold
+    output logic txq_hold,
+    input  logic txq_idle,
+
+    // Command path
+    output row_cand_t row_cand,
+    input  logic      row_grant,
+    output col_cand_t col_cand,
+    input  logic      col_grant,
+    input  logic      bank_open,
+
+    // Compare results
+    input logic        result_valid,
+    input group_mask_t result_fail,
+
+    // Window state
+    output logic codes_apply,
+    output logic window_open,
+    output logic window_wanted,
+    output logic [1:0] reads_issued,
+    output logic [1:0] reads_returned
+);
+
+  localparam int COL_STEPS = 4;
+
+  typedef logic [ELAPSED_BITS-1:0] ck_t;
+
+  // Close-out budget and length in CK
+  ck_t read_close;
+  ck_t write_close;
+  ck_t ras_close;
+  ck_t reserve_d;
+  ck_t reserve_q;
+  ck_t length_ck_q;
+
+  always_comb begin
+    read_close = ck_t'(cfg_timing.rl) + ck_t'(READ_RETURN_CK);
+    write_close = ck_t'(cfg_timing.wl) + ((ck_t'(cfg_timing.wr_h) + ck_t'(1)) >> 1)
+        + ck_t'(WRITE_RETURN_CK);
+    ras_close = ((ck_t'(cfg_timing.ras_h) + ck_t'(1)) >> 1) + ck_t'(WRITE_RETURN_CK);
+    reserve_d = read_close;
+    if (write_close > reserve_d) reserve_d = write_close;
+    if (ras_close > reserve_d) reserve_d = ras_close;
+    reserve_d = reserve_d + ck_t'(CLOSE_MARGIN_CK);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q   <= '0;
+      length_ck_q <= '0;
+    end else begin
+      reserve_q   <= reserve_d;
+      length_ck_q <= ck_t'(length) + (ck_t'(length) << 1);
+    end
+  end
+
+  // State
+  window_state_e state_q;
+  window_state_e state_next;
+  logic [SETTLE_BITS-1:0] settle_q;
+  ck_t elapsed_q;
+  logic [15:0] gap_count_q;
+  logic released_q;
+  logic [DRAIN_BITS-1:0] drain_q;
+  logic hold_q;
+  logic apply_q;
+  logic pre_needed_q;
+  logic pre_done_q;
+  logic act_done_q;
+  logic [2:0] col_step_q;
+  logic [1:0] issued_q;
+  logic [1:0] returned_q;
+  group_mask_t fail_q;
+  logic aborted_q;
+  row_cand_t row_cand_q;
+  col_cand_t col_cand_q;
+
+  // Grants of this cycle
+  logic pre_granted;
+  logic act_granted;
+  logic close_granted;
+  logic read_granted;
+  logic last_granted;
+  logic [2:0] col_step_next;
+  logic [1:0] issued_next;
+  logic [1:0] returned_next;
+
+  assign pre_granted   = row_grant && (state_q == WIN_OPEN) && !pre_done_q && pre_needed_q;
+  assign act_granted   = row_grant && (state_q == WIN_OPEN) && !pre_granted;
+  assign close_granted = row_grant && (state_q == WIN_CLOSE);
+  assign read_granted  = col_grant && col_cand_q.req.cmd == COL_RD;
+  assign col_step_next = col_step_q + 3'(col_grant);
+  assign issued_next   = issued_q + 2'(read_granted);
+  assign returned_next = returned_q + 2'(result_valid);
+  assign last_granted  = col_grant && (col_step_q == 3'(COL_STEPS - 1));
+
+  // Deadline: stop issuing once the close-out no longer fits
+  logic deadline;
+  logic abort_now;
+  logic gap_done;
+  logic drain_done;
+  logic start;
+
+  assign deadline = (elapsed_q + reserve_q) >= length_ck_q;
+  assign abort_now = deadline && !aborted_q && !last_granted &&
+      ((state_q == WIN_HOLD) || ((state_q == WIN_OPEN) && (col_step_q != 3'(COL_STEPS))));
+  assign gap_done = gap_count_q >= gap;
+  assign drain_done = (drain_q == '0);
+  assign start = (state_q == WIN_IDLE) && !released_q && step_req && gap_done && start_allowed;
+
+  // Next state
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      WIN_IDLE:  if (start) state_next = WIN_HOLD;
+      WIN_HOLD: begin
+        if (abort_now) state_next = WIN_CLOSE;
+        else if (settle_q == '0 && txq_idle) state_next = WIN_OPEN;
+      end
+      WIN_OPEN: begin
+        if (abort_now || last_granted) state_next = WIN_READS;
+      end
+      WIN_READS: if (returned_next == issued_q) state_next = WIN_CLOSE;
+      WIN_CLOSE: begin
+        if (!act_done_q || close_granted) state_next = WIN_IDLE;
+      end
+      default:   state_next = WIN_IDLE;
+    endcase
+  end
+
+  // Candidates for the next cycle. Every one is withdrawn at its grant and
+  // once the window aborts.
+  row_cand_t row_cand_next;
+  col_cand_t col_cand_next;
+  logic pre_done_next;
+  logic act_done_next;
+
+  assign pre_done_next = pre_done_q || pre_granted;
+  assign act_done_next = act_done_q || act_granted;
+
+  always_comb begin
+    row_cand_next = '0;
+    if (state_next == WIN_OPEN && state_q == WIN_OPEN) begin
+      if (pre_needed_q && !pre_done_next) begin
+        row_cand_next.valid   = 1'b1;
+        row_cand_next.req.cmd = ROW_PREPB;
+      end else if (!act_done_next) begin
+        row_cand_next.valid   = 1'b1;
+        row_cand_next.req.cmd = ROW_ACT;
+        row_cand_next.req.row = train_row;
+      end
+    end else if (state_next == WIN_OPEN) begin
+      // First cycle of the open phase, decided from the bank state now
+      row_cand_next.valid   = 1'b1;
+      row_cand_next.req.cmd = bank_open ? ROW_PREPB : ROW_ACT;
+      row_cand_next.req.row = bank_open ? '0 : train_row;
+    end else if (state_next == WIN_CLOSE && act_done_next && !close_granted) begin
+      row_cand_next.valid   = 1'b1;
+      row_cand_next.req.cmd = ROW_PREPB;
+    end
+  end
+
+  always_comb begin
+    col_cand_next = '0;
+    if (state_next == WIN_OPEN && state_q == WIN_OPEN && act_done_next && apply_q &&
+        col_step_next != 3'(COL_STEPS)) begin
+      col_cand_next.valid = 1'b1;
+      col_cand_next.req.cmd = col_step_next[1] ? COL_RD : COL_WR;
+      col_cand_next.req.bank = '0;
+      col_cand_next.req.col = col_t'(col_step_next[0]);
+      col_cand_next.tag.dest = TAG_TRAIN;
+      col_cand_next.tag.index = qidx_t'(col_step_next[0]);
+      col_cand_next.tag.half = col_step_next[0];
+    end
+  end
+
+  // Registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= WIN_IDLE;
+      settle_q <= '0;
+      elapsed_q <= '0;
+      gap_count_q <= '1;
+      released_q <= 1'b0;
+      drain_q <= '0;
+      hold_q <= 1'b0;
+      apply_q <= 1'b0;
+      pre_needed_q <= 1'b0;
+      pre_done_q <= 1'b0;
+      act_done_q <= 1'b0;
+      col_step_q <= '0;
+      issued_q <= '0;
+      returned_q <= '0;
+      fail_q <= '0;
+      aborted_q <= 1'b0;
+      row_cand_q <= '0;
+      col_cand_q <= '0;
+    end else begin
+      state_q <= state_next;
+      row_cand_q <= row_cand_next;
+      col_cand_q <= col_cand_next;
+      released_q <= (state_q != WIN_IDLE) && (state_next == WIN_IDLE);
+
+      // Window start
+      if (start) begin
+        hold_q <= 1'b1;
+        settle_q <= SETTLE_BITS'(QUIESCE_SETTLE_CYCLES);
+        elapsed_q <= '0;
+        pre_needed_q <= 1'b0;
+        pre_done_q <= 1'b0;
+        act_done_q <= 1'b0;
+        col_step_q <= '0;
+        issued_q <= '0;
+        returned_q <= '0;
+        fail_q <= '0;
+        aborted_q <= 1'b0;
+      end else if (state_q != WIN_IDLE) begin
+        if (settle_q != '0) settle_q <= settle_q - 1'b1;
+        if (elapsed_q <= ~ck_t'(0) - ck_t'(CK_PER_CYCLE)) begin
+          elapsed_q <= elapsed_q + ck_t'(CK_PER_CYCLE);
+        end
+        pre_done_q <= pre_done_next;
+        act_done_q <= act_done_next;
+        col_step_q <= col_step_next;
+        issued_q   <= issued_next;
+        returned_q <= returned_next;
+        if (result_valid) fail_q <= fail_q | result_fail;
+        if (abort_now) aborted_q <= 1'b1;
+      end
+
+      // Bank state and drain from the moment the queue is idle
+      if (state_q == WIN_HOLD && state_next == WIN_OPEN) begin
+        pre_needed_q <= bank_open;
+        drain_q <= DRAIN_BITS'(cfg_timing.rl > cfg_timing.wl ? cfg_timing.rl : cfg_timing.wl)
+            + DRAIN_BITS'(DRAIN_MARGIN_CK);
+      end else if (drain_q > DRAIN_BITS'(CK_PER_CYCLE)) begin
+        drain_q <= drain_q - DRAIN_BITS'(CK_PER_CYCLE);
+      end else begin
+        drain_q <= '0;
+      end
+      if (state_q == WIN_OPEN && drain_done && !aborted_q && !abort_now) apply_q <= 1'b1;
+
+      // Release
+      if (state_q != WIN_IDLE && state_next == WIN_IDLE) begin
+        hold_q <= 1'b0;
+        apply_q <= 1'b0;
+        gap_count_q <= '0;
+      end else if (gap_count_q != '1) begin
+        gap_count_q <= gap_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Step report at the release
+  assign step_done = (state_q != WIN_IDLE) && (state_next == WIN_IDLE);
+  assign step_aborted = aborted_q || abort_now;
+  assign step_pass = ~fail_q;
+
+  assign txq_hold = hold_q;
+  assign row_cand = row_cand_q;
+  assign col_cand = col_cand_q;
+  assign codes_apply = apply_q;
+  assign window_open = (state_q != WIN_IDLE);
+  assign window_wanted = (state_q == WIN_IDLE) && step_req && gap_done;
+  assign reads_issued = issued_q;
+  assign reads_returned = returned_q;
+
+endmodule
