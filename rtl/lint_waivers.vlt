@@ -7,15 +7,17 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // APB protection attributes are accepted and ignored by the register block
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr.sv" -match "*'pprot'*"
 
-// Training and power states are not built yet, so their grants, read results,
-// settings and the port-busy flag meant for power-down entry have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_train_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'rdp_train_*'*"
+// Power states are not built yet, so their grant, settings, the training
+// engine's pending flag and the port-busy flag meant for power-down entry
+// have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_pwr_grant'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'axi_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'train_pwr_pending'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_power'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_deskew'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'recfg_train_*'*"
+
+// Training compares the pattern itself and needs no error flag of its reads
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'rdp_train_error'*"
 
 // The synchronizer's last stage is the design's asynchronous reset, which is
 // its purpose

@@ -36,6 +36,10 @@ module chw_channel
     input dp_cfg_t      recfg_dp,
     input chan_mode_e   recfg_mode,
     input logic   [1:0] recfg_arfm_level,
+    input train_cfg_t   csr_train,
+    input logic         csr_train_wdqs_req,
+    input logic   [1:0] csr_train_deskew_req,
+    input phy_delay_t   csr_delay             [NUM_PCS],
 
     // Reconfiguration lane of this channel
     input  logic      recfg_txq_quiesce,
@@ -56,17 +60,27 @@ module chw_channel
     output logic      axi_recfg_fill_done   [NUM_PCS],
     input  logic      recfg_axi_open        [NUM_PCS],
     input  logic      dram_reset_n,
+    input  logic      recfg_train_init_done,
+    output logic      train_recfg_mr8_req,
+    output logic      train_recfg_wdqs2ck,
+    output logic      train_recfg_active,
+    input  logic      recfg_train_mr8_ack,
+    input  logic      recfg_train_block,
 
     // Events
     output rd_events_t rdp_csr_events        [NUM_PCS],
     output logic       axi_csr_decerr        [NUM_PCS],
     output logic [1:0] refresh_csr_debt_alarm,
+    output train_status_t train_csr_status,
+    output train_result_t train_csr_result [NUM_PCS],
 
     // PHY frame
     output phy_cmd_t         phy_cmd,
     output phy_wr_t          phy_wr    [NUM_PCS],
     output logic      [11:0] phy_rd_en [NUM_PCS],
-    input  phy_rd_t          phy_rd    [NUM_PCS]
+    input  phy_rd_t          phy_rd    [NUM_PCS],
+    input  logic      [ 2:0] phy_derr  [NUM_PCS],
+    output phy_delay_t       phy_delay [NUM_PCS]
 );
 
   // Per-PC wiring
@@ -117,23 +131,32 @@ module chw_channel
   logic                            rdp_busy                     [NUM_PCS];
   logic                            axi_busy                     [NUM_PCS];
 
-  // Sources that land later: training and power states
+  // Training
   row_cand_t                       train_pack_row_cand          [NUM_PCS];
   col_cand_t                       train_pack_col_cand          [NUM_PCS];
   logic                            pack_train_row_grant         [NUM_PCS];
   logic                            pack_train_col_grant         [NUM_PCS];
-  row_cand_t                       pwr_pack_cand;
   logic                            rdp_train_valid              [NUM_PCS];
   qidx_t                           rdp_train_index              [NUM_PCS];
   logic       [BURST_BYTES*8-1:0]  rdp_train_data               [NUM_PCS];
+  logic       [BURST_UI*ECC_BITS-1:0] rdp_train_ecc             [NUM_PCS];
   logic                            rdp_train_error              [NUM_PCS];
+  logic                            train_txq_hold               [NUM_PCS];
+  logic                            refresh_train_urgent         [NUM_PCS];
+  row_cand_t                       txq_row_cand_held            [NUM_PCS];
+  logic                            train_pwr_pending;
+
+  // Power states land later
+  row_cand_t                       pwr_pack_cand;
   logic                            pack_pwr_grant;
 
   assign pwr_pack_cand = '0;
 
   for (genvar pc = 0; pc < NUM_PCS; pc++) begin : g_pc
-    assign train_pack_row_cand[pc] = '0;
-    assign train_pack_col_cand[pc] = '0;
+    // A training window holds the PC's queue, row commands included, so the
+    // queue cannot close or reopen bank 0 under the window
+    assign txq_row_cand_held[pc] = train_txq_hold[pc] ? '0 : txq_pack_row_cand[pc];
+    assign refresh_train_urgent[pc] = refresh_pack_urgent[pc] || (refresh_txq_bank_hold[pc] != '0);
 
     chw_axi_port #(
         .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -229,7 +252,7 @@ module chw_channel
         .refresh_txq_bank_hold     (refresh_txq_bank_hold[pc]),
         .refresh_txq_act_block     (refresh_txq_act_block[pc]),
         .txq_refresh_bank_demand   (txq_refresh_bank_demand[pc]),
-        .recfg_txq_quiesce         (recfg_txq_quiesce),
+        .recfg_txq_quiesce         (recfg_txq_quiesce || train_txq_hold[pc]),
         .txq_recfg_idle            (txq_pc_idle[pc])
     );
 
@@ -275,6 +298,7 @@ module chw_channel
         .rdp_train_valid       (rdp_train_valid[pc]),
         .rdp_train_index       (rdp_train_index[pc]),
         .rdp_train_data        (rdp_train_data[pc]),
+        .rdp_train_ecc         (rdp_train_ecc[pc]),
         .rdp_train_error       (rdp_train_error[pc])
     );
 
@@ -290,7 +314,7 @@ module chw_channel
       .cfg_dp              (recfg_dp),
       .cfg_mode            (recfg_mode),
       .txq_pack_col_cand   (txq_pack_col_cand),
-      .txq_pack_row_cand   (txq_pack_row_cand),
+      .txq_pack_row_cand   (txq_row_cand_held),
       .pack_txq_col_grant  (pack_txq_col_grant),
       .pack_txq_row_grant  (pack_txq_row_grant),
       .refresh_pack_cand   (refresh_pack_cand),
@@ -337,6 +361,44 @@ module chw_channel
       .pwr_refresh_self_refresh(1'b0),
       .pwr_refresh_raa_clear   (1'b0),
       .refresh_csr_debt_alarm  (refresh_csr_debt_alarm)
+  );
+
+  chw_train #(
+      .SID_BITS(SID_BITS)
+  ) u_train (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_train            (csr_train),
+      .cfg_map              (csr_map),
+      .cfg_timing           (recfg_timing),
+      .cfg_mode             (recfg_mode),
+      .csr_train_wdqs_req   (csr_train_wdqs_req),
+      .csr_train_deskew_req (csr_train_deskew_req),
+      .recfg_train_init_done(recfg_train_init_done),
+      .train_recfg_mr8_req  (train_recfg_mr8_req),
+      .train_recfg_wdqs2ck  (train_recfg_wdqs2ck),
+      .train_recfg_active   (train_recfg_active),
+      .recfg_train_mr8_ack  (recfg_train_mr8_ack),
+      .recfg_train_block    (recfg_train_block),
+      .train_txq_hold       (train_txq_hold),
+      .txq_train_idle       (txq_pc_idle),
+      .refresh_train_urgent (refresh_train_urgent),
+      .pwr_train_state      (PSTATE_ACTIVE),
+      .train_pwr_pending    (train_pwr_pending),
+      .train_pack_row_cand  (train_pack_row_cand),
+      .pack_train_row_grant (pack_train_row_grant),
+      .train_pack_col_cand  (train_pack_col_cand),
+      .pack_train_col_grant (pack_train_col_grant),
+      .pack_bank_open       (pack_bank_open),
+      .rdp_train_valid      (rdp_train_valid),
+      .rdp_train_index      (rdp_train_index),
+      .rdp_train_data       (rdp_train_data),
+      .rdp_train_ecc        (rdp_train_ecc),
+      .phy_derr             (phy_derr),
+      .csr_delay            (csr_delay),
+      .train_phy_delay      (phy_delay),
+      .train_csr_status     (train_csr_status),
+      .train_csr_result     (train_csr_result)
   );
 
   assign txq_recfg_idle = txq_pc_idle[0] && txq_pc_idle[1];

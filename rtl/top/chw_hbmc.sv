@@ -96,12 +96,18 @@ module chw_hbmc
   logic                         recfg_axi_open          [NUM_PORTS];
   logic                         dram_reset_n            [NUM_CHANNELS];
 
-  // Training and power states are not built yet: their settings are held in
-  // registers only, and no MR8 request or training window is raised
+  // Power states are not built yet; their settings are held in registers only
   chw_csr_pkg::power_cfg_t      csr_power;
   chw_csr_pkg::deskew_cfg_t     csr_deskew;
   logic         [NUM_CHANNELS-1:0] train_csr_fail;
   logic         [NUM_CHANNELS-1:0] train_csr_wdqs_busy;
+
+  // Training
+  train_cfg_t                   csr_train;
+  logic         [NUM_CHANNELS-1:0] csr_train_wdqs_req;
+  logic         [NUM_PORTS-1:0] csr_train_deskew_req;
+  train_status_t                train_csr_status        [NUM_CHANNELS];
+  train_result_t                train_csr_result        [NUM_CHANNELS][2];
   logic                         recfg_csr_fill_done;
   logic                         recfg_refresh_enable    [NUM_CHANNELS];
   logic                         train_recfg_mr8_req     [NUM_CHANNELS];
@@ -124,6 +130,7 @@ module chw_hbmc
   logic                         channel_decerr          [NUM_CHANNELS][2];
   phy_wr_t                      channel_phy_wr          [NUM_CHANNELS][2];
   logic         [UI_PER_CYCLE-1:0] channel_phy_rd_en    [NUM_CHANNELS][2];
+  phy_delay_t                   channel_phy_delay       [NUM_CHANNELS][2];
 
   chw_reset_sync u_reset_sync (
       .clk      (clk),
@@ -176,12 +183,25 @@ module chw_hbmc
       .irq                   (irq)
   );
 
-  assign train_csr_fail = '0;
-  assign train_csr_wdqs_busy = '0;
   assign recfg_csr_fill_done = &axi_fill_done_flat;
-  assign train_recfg_mr8_req = '{default: 1'b0};
-  assign train_recfg_wdqs2ck = '{default: 1'b0};
-  assign train_recfg_active = '{default: 1'b0};
+
+  // Training settings at their register reset values until the register
+  // block serves them
+  always_comb begin
+    csr_train = '0;
+    csr_train.wdqs_high = 8'hff;
+    csr_train.wdqs_step = 8'd1;
+    csr_train.settle = 8'd8;
+    csr_train.samples = 8'd4;
+    csr_train.deskew_high = 8'hff;
+    csr_train.deskew_step = 8'd1;
+    csr_train.coarse_step = 8'd16;
+    csr_train.interval = csr_deskew.interval;
+    csr_train.length = csr_deskew.length;
+    csr_train.gap = csr_deskew.gap;
+  end
+  assign csr_train_wdqs_req = '0;
+  assign csr_train_deskew_req = '0;
 
   chw_recfg #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -278,14 +298,31 @@ module chw_hbmc
         .axi_recfg_fill_done   (channel_fill_done[ch]),
         .recfg_axi_open        ('{recfg_axi_open[P0], recfg_axi_open[P1]}),
         .dram_reset_n          (dram_reset_n[ch]),
+        .csr_train             (csr_train),
+        .csr_train_wdqs_req    (csr_train_wdqs_req[ch]),
+        .csr_train_deskew_req  (csr_train_deskew_req[P1:P0]),
+        .csr_delay             (csr_delay[ch]),
+        .recfg_train_init_done (recfg_csr_init_done),
+        .train_recfg_mr8_req   (train_recfg_mr8_req[ch]),
+        .train_recfg_wdqs2ck   (train_recfg_wdqs2ck[ch]),
+        .train_recfg_active    (train_recfg_active[ch]),
+        .recfg_train_mr8_ack   (recfg_train_mr8_ack[ch]),
+        .recfg_train_block     (recfg_train_block[ch]),
+        .train_csr_status      (train_csr_status[ch]),
+        .train_csr_result      (train_csr_result[ch]),
         .rdp_csr_events        (channel_rd_events[ch]),
         .axi_csr_decerr        (channel_decerr[ch]),
         .refresh_csr_debt_alarm(refresh_csr_debt_alarm[ch]),
         .phy_cmd               (phy_cmd[ch]),
         .phy_wr                (channel_phy_wr[ch]),
         .phy_rd_en             (channel_phy_rd_en[ch]),
-        .phy_rd                ('{phy_rd[P0], phy_rd[P1]})
+        .phy_rd                ('{phy_rd[P0], phy_rd[P1]}),
+        .phy_derr              (channel_derr[ch]),
+        .phy_delay             (channel_phy_delay[ch])
     );
+
+    assign train_csr_wdqs_busy[ch] = train_csr_status[ch].wdqs_busy;
+    assign train_csr_fail[ch] = train_csr_result[ch][0].fail || train_csr_result[ch][1].fail;
 
     // Per-PC outputs back to port order
     for (genvar pc = 0; pc < 2; pc++) begin : g_port
@@ -297,7 +334,7 @@ module chw_hbmc
       assign axi_csr_decerr[P0+pc] = channel_decerr[ch][pc];
       assign phy_wr[P0+pc] = channel_phy_wr[ch][pc];
       assign phy_rd_en[P0+pc] = channel_phy_rd_en[ch][pc];
-      assign phy_delay[P0+pc] = csr_delay[ch][pc];
+      assign phy_delay[P0+pc] = channel_phy_delay[ch][pc];
       assign channel_derr[ch][pc] = phy_derr[P0+pc];
     end
 
