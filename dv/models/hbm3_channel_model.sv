@@ -54,6 +54,8 @@
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
 //   set_read_eye(pc, group, low, high), set_write_eye(pc, group, low, high)
+//   set_write_eye_stuck(bit)        off-eye writes store the group's pins low
+//                                   instead of inverted
 //   inject_read_pin(pc, pin, mode, bursts)  pin 0..31 DQ, 32..33 ECC
 //   inject_sev(pc, code, bursts), inject_read_dpar(pc, bursts),
 //   inject_read_dbi(pc, lane, bursts), clear_injections(pc)
@@ -670,6 +672,10 @@ module hbm3_channel_model
   function automatic void set_write_eye(int pc, int group, int low, int high);
     data_bus.write_eye_low[pc][group]  = low;
     data_bus.write_eye_high[pc][group] = high;
+  endfunction
+
+  function automatic void set_write_eye_stuck(bit stuck);
+    data_bus.write_eye_stuck = stuck;
   endfunction
 
   function automatic void inject_read_pin(int pc, int pin, pin_fault_e mode, int bursts);

@@ -79,6 +79,9 @@ package hbm3_data_pkg;
     int read_eye_high[MAX_PCS][DESKEW_GROUPS];
     int write_eye_low[MAX_PCS][DESKEW_GROUPS];
     int write_eye_high[MAX_PCS][DESKEW_GROUPS];
+    // Off-eye writes store the group's pins low instead of inverted, so a
+    // write and a read both off their eyes do not cancel
+    bit write_eye_stuck;
 
     // Read injections, each for a number of bursts (negative: every burst)
     pin_fault_t pin_faults[MAX_PCS][$];
@@ -89,8 +92,9 @@ package hbm3_data_pkg;
     int dbi_bursts[MAX_PCS];
 
     function new(hbm3_report sink, hbm3_storage memory);
-      report  = sink;
+      report = sink;
       storage = memory;
+      write_eye_stuck = 1'b0;
       for (int pc = 0; pc < MAX_PCS; pc++) begin
         for (int group = 0; group < DESKEW_GROUPS; group++) begin
           read_eye_low[pc][group]   = 0;
@@ -191,6 +195,13 @@ package hbm3_data_pkg;
             delay.rd_code[group], read_eye_low[pc][group], read_eye_high[pc][group]
         );
         if (!bad) continue;
+        if (write && write_eye_stuck) begin
+          pins.dq &= ~GROUP_DQ[group];
+          pins.ecc &= ~GROUP_ECC[group];
+          pins.dbi &= ~GROUP_DBI[group];
+          pins.dpar &= ~GROUP_DPAR[group];
+          continue;
+        end
         pins.dq ^= GROUP_DQ[group];
         pins.ecc ^= GROUP_ECC[group];
         pins.dbi ^= GROUP_DBI[group];
