@@ -125,7 +125,6 @@ module chw_hbmc
   axi_b_t                       channel_axi_b           [NUM_CHANNELS][2];
   axi_r_t                       channel_axi_r           [NUM_CHANNELS][2];
   logic                         channel_fill_done       [NUM_CHANNELS][2];
-  logic         [NUM_PORTS-1:0] axi_fill_done_flat;
   rd_events_t                   channel_rd_events       [NUM_CHANNELS][2];
   logic                         channel_decerr          [NUM_CHANNELS][2];
   phy_wr_t                      channel_phy_wr          [NUM_CHANNELS][2];
@@ -183,7 +182,12 @@ module chw_hbmc
       .irq                   (irq)
   );
 
-  assign recfg_csr_fill_done = &axi_fill_done_flat;
+  always_comb begin
+    recfg_csr_fill_done = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      recfg_csr_fill_done &= axi_recfg_fill_done[port];
+    end
+  end
 
   // Training settings at their register reset values until the register
   // block serves them
@@ -329,7 +333,6 @@ module chw_hbmc
       assign s_axi_b[P0+pc] = channel_axi_b[ch][pc];
       assign s_axi_r[P0+pc] = channel_axi_r[ch][pc];
       assign axi_recfg_fill_done[P0+pc] = channel_fill_done[ch][pc];
-      assign axi_fill_done_flat[P0+pc] = channel_fill_done[ch][pc];
       assign rdp_csr_events[P0+pc] = channel_rd_events[ch][pc];
       assign axi_csr_decerr[P0+pc] = channel_decerr[ch][pc];
       assign phy_wr[P0+pc] = channel_phy_wr[ch][pc];
