@@ -236,9 +236,10 @@ module tb_recfg
       if (recfg_pack_mrs_cand[ch].valid) begin
         check(dram_reset_n[ch], "MRS with RESET_n low");
         // Only the MR8 write that ends WDQS-to-CK mode is offered inside it
-        check(recfg_mode[ch] == MODE_QUIESCED || (recfg_mode[ch] == MODE_WDQS_TRAIN &&
+        check(
+            recfg_mode[ch] == MODE_QUIESCED || (recfg_mode[ch] == MODE_WDQS_TRAIN &&
               recfg_pack_mrs_cand[ch].req.mr_addr == 5'd8 && !recfg_pack_mrs_cand[ch].req.mr_op[3]),
-              "MRS offered outside the quiesced mode");
+            "MRS offered outside the quiesced mode");
         check(!recfg_pack_row_cand[ch][0].valid && !recfg_pack_row_cand[ch][1].valid,
               "MRS presented beside a PREab");
       end
@@ -353,9 +354,8 @@ module tb_recfg
       ops   = {};
       for (int mr = 0; mr < 16; mr++) begin
         addrs.push_back(mr);
-        ops.push_back(
-            (mr == 8) ? mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b0) :
-                                  int'(csr_mr_shadow[ch][mr]));
+        ops.push_back((mr == 8) ? mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b0
+                      ) : int'(csr_mr_shadow[ch][mr]));
       end
       check_mrs(ch, 0, addrs, ops, "init");
       check(
