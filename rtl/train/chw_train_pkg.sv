@@ -66,12 +66,13 @@ package chw_train_pkg;
     SWEEP_REPORT
   } sweep_phase_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ALIGN_IDLE,
     ALIGN_WAIT,
     ALIGN_SET,
     ALIGN_SETTLE,
     ALIGN_SAMPLE,
+    ALIGN_DECIDE,
     ALIGN_CLEAR,
     ALIGN_REPORT
   } align_state_e;

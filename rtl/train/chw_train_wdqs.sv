@@ -53,7 +53,6 @@ module chw_train_wdqs
 
   assign step_size = (step == '0) ? DELAY_CODE_BITS'(1) : step;
   assign sample_cycles = (samples == '0) ? 8'd1 : samples;
-  assign sample_bits = count_t'(sample_cycles) + (count_t'(sample_cycles) << 1);
 
   // State
   align_state_e state_q;
@@ -70,28 +69,30 @@ module chw_train_wdqs
   logic [1:0] fail_q;
   train_result_t result_q[2];
 
-  // Per-PC step decisions at the last sample
+  // Per-PC step decisions, one cycle after the last sample
   logic [1:0] early;
   logic [1:0] stop_found;
   logic [1:0] stop_failed;
   logic [1:0] searching_next;
   logic [DELAY_CODE_BITS-1:0] code_advance[2];
   logic last_sample;
+  logic decide;
 
   assign last_sample = (state_q == ALIGN_SAMPLE) && (timer_q == 8'd1);
+  assign decide = (state_q == ALIGN_DECIDE);
 
   always_comb begin
     for (int pc = 0; pc < 2; pc++) begin
       code_sum_t next_code;
       count_next[pc] = count_q[pc] + count_t'(derr_q[pc][0]) + count_t'(derr_q[pc][1])
           + count_t'(derr_q[pc][2]);
-      early[pc] = {count_next[pc], 1'b0} > {1'b0, sample_bits};
+      early[pc] = {count_q[pc], 1'b0} > {1'b0, sample_bits};
       next_code = code_sum_t'(code_q[pc]) + code_sum_t'(step_size);
       code_advance[pc] = next_code[DELAY_CODE_BITS-1:0];
       stop_found[pc] = searching_q[pc] && !early[pc] && early_seen_q[pc];
       stop_failed[pc] = searching_q[pc] &&
           ((!early[pc] && !early_seen_q[pc]) || (early[pc] && next_code > code_sum_t'(high)));
-      searching_next[pc] = searching_q[pc] && !(last_sample && (stop_found[pc] || stop_failed[pc]));
+      searching_next[pc] = searching_q[pc] && !(decide && (stop_found[pc] || stop_failed[pc]));
     end
   end
 
@@ -105,9 +106,8 @@ module chw_train_wdqs
         if (mr8_ack) state_next = (low > high) ? ALIGN_CLEAR : ALIGN_SETTLE;
       end
       ALIGN_SETTLE: if (timer_q == '0) state_next = ALIGN_SAMPLE;
-      ALIGN_SAMPLE: begin
-        if (last_sample) state_next = (searching_next == '0) ? ALIGN_CLEAR : ALIGN_SETTLE;
-      end
+      ALIGN_SAMPLE: if (last_sample) state_next = ALIGN_DECIDE;
+      ALIGN_DECIDE: state_next = (searching_next == '0) ? ALIGN_CLEAR : ALIGN_SETTLE;
       ALIGN_CLEAR: if (mr8_ack) state_next = ALIGN_REPORT;
       ALIGN_REPORT: state_next = ALIGN_IDLE;
       default: state_next = ALIGN_IDLE;
@@ -119,6 +119,7 @@ module chw_train_wdqs
     if (!rst_n) begin
       state_q <= ALIGN_IDLE;
       timer_q <= '0;
+      sample_bits <= '0;
       mr8_req_q <= 1'b0;
       derr_q <= '{default: '0};
       count_q <= '{default: '0};
@@ -131,7 +132,8 @@ module chw_train_wdqs
       result_q[1] <= '0;
     end else begin
       state_q <= state_next;
-      derr_q  <= phy_derr;
+      derr_q <= phy_derr;
+      sample_bits <= count_t'(sample_cycles) + (count_t'(sample_cycles) << 1);
 
       // MR8 requests, each dropped at its acknowledge
       if (state_next inside {ALIGN_SET, ALIGN_CLEAR} && state_next != state_q) mr8_req_q <= 1'b1;
@@ -162,7 +164,7 @@ module chw_train_wdqs
       end
 
       // Step decisions
-      if (last_sample) begin
+      if (decide) begin
         searching_q <= searching_next;
         for (int pc = 0; pc < 2; pc++) begin
           if (searching_q[pc] && early[pc]) early_seen_q[pc] <= 1'b1;
@@ -188,10 +190,10 @@ module chw_train_wdqs
 
   assign mr8_req = mr8_req_q;
   assign mr8_wdqs2ck = (state_q == ALIGN_SET);
-  assign wdqs_run = (state_q inside {ALIGN_SETTLE, ALIGN_SAMPLE}) ? '1 : '0;
+  assign wdqs_run = (state_q inside {ALIGN_SETTLE, ALIGN_SAMPLE, ALIGN_DECIDE}) ? '1 : '0;
   assign wdqs_code[0] = code_q[0];
   assign wdqs_code[1] = code_q[1];
-  assign codes_apply = state_q inside {ALIGN_SETTLE, ALIGN_SAMPLE, ALIGN_CLEAR};
+  assign codes_apply = state_q inside {ALIGN_SETTLE, ALIGN_SAMPLE, ALIGN_DECIDE, ALIGN_CLEAR};
   assign busy = (state_q != ALIGN_IDLE) || result_q[0].load_wdqs || result_q[0].fail;
   assign running = !(state_q inside {ALIGN_IDLE, ALIGN_WAIT});
   assign reporting = (state_q == ALIGN_REPORT);

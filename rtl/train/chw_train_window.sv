@@ -124,15 +124,16 @@ module chw_train_window
   assign returned_next = returned_q + 2'(result_valid);
   assign last_granted  = col_grant && (col_step_q == 3'(COL_STEPS - 1));
 
-  // Deadline: stop issuing once the close-out no longer fits
-  logic deadline;
+  // Deadline: stop issuing once the close-out no longer fits. It is decided
+  // a cycle ahead from the next elapsed time to keep the adder off the state
+  // path.
+  logic deadline_q;
   logic abort_now;
   logic gap_done;
   logic drain_done;
   logic start;
 
-  assign deadline = (elapsed_q + reserve_q) >= length_ck_q;
-  assign abort_now = deadline && !aborted_q && !last_granted &&
+  assign abort_now = deadline_q && !aborted_q && !last_granted &&
       ((state_q == WIN_HOLD) || ((state_q == WIN_OPEN) && (col_step_q != 3'(COL_STEPS))));
   assign gap_done = gap_count_q >= gap;
   assign drain_done = (drain_q == '0);
@@ -225,8 +226,11 @@ module chw_train_window
       aborted_q <= 1'b0;
       row_cand_q <= '0;
       col_cand_q <= '0;
+      deadline_q <= 1'b0;
     end else begin
       state_q <= state_next;
+      if (start) deadline_q <= reserve_q >= length_ck_q;
+      else deadline_q <= (elapsed_q + ck_t'(CK_PER_CYCLE) + reserve_q) >= length_ck_q;
       row_cand_q <= row_cand_next;
       col_cand_q <= col_cand_next;
       released_q <= (state_q != WIN_IDLE) && (state_next == WIN_IDLE);
