@@ -139,6 +139,10 @@ module tb_train #(
   int derr_noise_percent;
   int windows[NUM_PCS];
   int aborted[NUM_PCS];
+  int window_reads[NUM_PCS];
+  int completed[NUM_PCS];
+  int abort_run[NUM_PCS];
+  int abandoned_after[NUM_PCS];
   longint hold_total;
   int hold_max;
   int hold_count[NUM_PCS];
@@ -506,11 +510,32 @@ module tb_train #(
     end
   end
 
-  // Aborted windows, from the window sequencers
+  // Windows as the command stream shows them: a window that ends without
+  // both reads was aborted, and the fourth in a row abandons the sweep
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (u_train.g_pc[0].u_window.step_done && u_train.g_pc[0].u_window.step_aborted) aborted[0]++;
-      if (u_train.g_pc[1].u_window.step_done && u_train.g_pc[1].u_window.step_aborted) aborted[1]++;
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      if (!rst_n) begin
+        window_reads[pc] = 0;
+        abort_run[pc] = 0;
+      end else begin
+        for (int j = 0; j < 2; j++) begin
+          if (pack_pc_grants[pc].col[j].valid && pack_pc_grants[pc].col[j].req.cmd == COL_RD &&
+              pack_pc_grants[pc].col[j].tag.dest == TAG_TRAIN) begin
+            window_reads[pc]++;
+          end
+        end
+        if (!train_txq_hold[pc] && hold_count[pc] != 0) begin
+          if (window_reads[pc] == 2) begin
+            completed[pc]++;
+            abort_run[pc] = 0;
+          end else begin
+            aborted[pc]++;
+            abort_run[pc]++;
+            if (abort_run[pc] == 4 && abandoned_after[pc] < 0) abandoned_after[pc] = completed[pc];
+          end
+          window_reads[pc] = 0;
+        end
+      end
     end
   end
 
@@ -528,7 +553,8 @@ module tb_train #(
   // The deskew rules over the eyes: current codes, coarse grid, write sweep
   // with the read code at the pair, read sweep with the write code at its centre
   function automatic void reference_sweep(input int pc, input phy_delay_t start,
-                                          output group_expect_t expect_group[DESKEW_GROUPS]);
+                                          output group_expect_t expect_group[DESKEW_GROUPS],
+                                          output int windows_before_read);
     int low = int'(cfg_train.deskew_low);
     int high = int'(cfg_train.deskew_high);
     int step = (cfg_train.deskew_step == 0) ? 1 : int'(cfg_train.deskew_step);
@@ -546,6 +572,7 @@ module tb_train #(
       all_pass &= group_pass(pc, group, start.wr_code[group], start.rd_code[group]);
       expect_group[group] = '{0, 0, 0, int'(start.wr_code[group]), int'(start.rd_code[group])};
     end
+    windows_before_read = 1;
     if (low > high) begin
       for (int group = 0; group < DESKEW_GROUPS; group++) expect_group[group].write_fail = 1'b1;
       return;
@@ -561,6 +588,7 @@ module tb_train #(
       for (int wr = low; wr <= high && !all_paired; wr += coarse) begin
         for (int rd = low; rd <= high && !all_paired; rd += coarse) begin
           all_paired = 1'b1;
+          windows_before_read++;
           for (int group = 0; group < DESKEW_GROUPS; group++) begin
             if (!have_pair[group] && group_pass(pc, group, wr, rd)) begin
               have_pair[group] = 1'b1;
@@ -574,6 +602,7 @@ module tb_train #(
 
     for (int group = 0; group < DESKEW_GROUPS; group++) seen[group] = 1'b0;
     for (int code = low; code <= high; code += step) begin
+      windows_before_read++;
       for (int group = 0; group < DESKEW_GROUPS; group++) begin
         if (have_pair[group] && group_pass(pc, group, code, pair_rd[group])) begin
           if (!seen[group]) first[group] = code;
@@ -648,6 +677,7 @@ module tb_train #(
   endtask
 
   task automatic defaults();
+    int latency;
     cfg_train = '0;
     cfg_train.wdqs_high = 8'hff;
     cfg_train.wdqs_step = 8'd1;
@@ -672,6 +702,8 @@ module tb_train #(
     cfg_refresh.level = RAA_RESET;
     cfg_refresh.raasrf = '1;
     mr_shadow[0] = MR_RESET;
+    if ($value$plusargs("rl=%d", latency)) mr_shadow[0][2] = 8'(latency);
+    if ($value$plusargs("wl=%d", latency)) mr_shadow[0][1] = 8'(latency);
     ecc_enable = 1'b1;
     init_req = 1'b0;
     update_req = '0;
@@ -723,6 +755,13 @@ module tb_train #(
   endtask
 
   task automatic request_deskew(bit [1:0] ports);
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      if (ports[pc]) begin
+        completed[pc] = 0;
+        abort_run[pc] = 0;
+        abandoned_after[pc] = -1;
+      end
+    end
     deskew_req = ports;
     step();
     deskew_req = '0;
@@ -742,7 +781,12 @@ module tb_train #(
     logic [DESKEW_GROUPS-1:0] seen_write;
     logic [DESKEW_GROUPS-1:0] seen_read;
     int loads;
-    reference_sweep(pc, start, expect_group);
+    int windows_before_read;
+    reference_sweep(pc, start, expect_group, windows_before_read);
+    if (abandoned_after[pc] >= 0) begin
+      check_abandoned(pc, start, first_report, abandoned_after[pc] >= windows_before_read);
+      return;
+    end
     write_groups = '0;
     read_groups  = '0;
     for (int group = 0; group < DESKEW_GROUPS; group++) begin
@@ -780,6 +824,26 @@ module tb_train #(
           "PC%0d read failures %b, expected %b", pc, seen_read, read_groups));
     check(train_csr_status.deskew_fail[pc] == ((write_groups | read_groups) != '0), $sformatf(
           "PC%0d DESKEW_FAIL %b", pc, train_csr_status.deskew_fail[pc]));
+  endtask
+
+  // Four aborted windows in a row: every group failed, of the phase the
+  // sweep was in, and no code loaded
+  task automatic check_abandoned(int pc, phy_delay_t start, int first_report, bit read_phase);
+    check(reports[pc].size() == first_report + 1, $sformatf(
+          "PC%0d: %0d reports of an abandoned sweep", pc, reports[pc].size() - first_report));
+    if (reports[pc].size() == first_report + 1) begin
+      train_result_t result;
+      result = reports[pc][first_report].result;
+      check(
+          result.fail && result.fail_groups == '1 && !result.load_wr && !result.load_rd &&
+            result.fail_kind == (read_phase ? TRAIN_KIND_READ : TRAIN_KIND_WRITE),
+          $sformatf("PC%0d abandoned sweep report %p", pc, result));
+    end
+    check(csr_delay[pc].wr_code == start.wr_code && csr_delay[pc].rd_code == start.rd_code,
+          $sformatf("PC%0d codes changed by an abandoned sweep", pc));
+    check(train_csr_status.deskew_fail[pc], $sformatf("PC%0d DESKEW_FAIL", pc));
+    $display("PC%0d sweep abandoned after %0d windows (%s phase)", pc, abandoned_after[pc],
+             read_phase ? "read" : "write");
   endtask
 
   task automatic check_wdqs(int pc, int old_code, int first_report);
@@ -951,12 +1015,18 @@ module tb_train #(
   // window length that never fits abandons the sweep after four aborts
   task automatic scenario_limits();
     phy_delay_t start[NUM_PCS];
+    int base;
     initialize();
-    cfg_train.deskew_low  = 8'd0;
+    cfg_train.deskew_low = 8'd0;
     cfg_train.deskew_high = 8'd127;
     cfg_train.deskew_step = 8'd2;
+    // Lengths a little above the shortest whole window: the queue's data
+    // drains off the pins, the writes turn around into the reads, and the
+    // reads return within the close-out reserve
+    base = (int'(mr_shadow[0][2]) + 24) / 3 + (int'(mr_shadow[0][1]) + 12) / 3 +
+        (int'(mr_shadow[0][2]) + 84) / 3;
     for (int round = 0; round < 3; round++) begin
-      cfg_train.length = 12'($urandom_range(70, 110));
+      cfg_train.length = 12'($urandom_range(base + 10, base + 40));
       cfg_train.gap = 16'($urandom_range(1, 200));
       for (int pc = 0; pc < NUM_PCS; pc++) begin
         for (int group = 0; group < DESKEW_GROUPS; group++) begin
@@ -984,17 +1054,8 @@ module tb_train #(
     request_deskew(2'b11);
     wait_idle(100_000);
     for (int pc = 0; pc < NUM_PCS; pc++) begin
-      check(reports[pc].size() == 1, $sformatf("PC%0d: %0d reports", pc, reports[pc].size()));
-      if (reports[pc].size() == 1) begin
-        train_result_t result;
-        result = reports[pc][0].result;
-        check(
-            result.fail && result.fail_kind == TRAIN_KIND_WRITE && result.fail_groups == '1 &&
-              !result.load_wr && !result.load_rd,
-            $sformatf("PC%0d abandoned sweep report %p", pc, result));
-      end
-      check(csr_delay[pc] == start[pc], $sformatf("PC%0d codes changed by an abandoned sweep", pc));
-      check(train_csr_status.deskew_fail[pc], $sformatf("PC%0d DESKEW_FAIL", pc));
+      check(abandoned_after[pc] == 0, $sformatf("PC%0d sweep not abandoned at once", pc));
+      check_deskew(pc, start[pc], 0);
     end
   endtask
 
@@ -1168,6 +1229,9 @@ module tb_train #(
     gap_min = 1 << 30;
     windows = '{0, 0};
     aborted = '{0, 0};
+    completed = '{0, 0};
+    abort_run = '{0, 0};
+    abandoned_after = '{-1, -1};
     rst_n = 1'b0;
     defaults();
     run(4);
