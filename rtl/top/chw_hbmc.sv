@@ -96,18 +96,17 @@ module chw_hbmc
   logic                         recfg_axi_open          [NUM_PORTS];
   logic                         dram_reset_n            [NUM_CHANNELS];
 
-  // Power states are not built yet; their settings are held in registers only
-  chw_csr_pkg::power_cfg_t      csr_power;
-  chw_csr_pkg::deskew_cfg_t     csr_deskew;
-  logic         [NUM_CHANNELS-1:0] train_csr_fail;
-  logic         [NUM_CHANNELS-1:0] train_csr_wdqs_busy;
-
-  // Training
+  // Training and power states
   train_cfg_t                   csr_train;
   logic         [NUM_CHANNELS-1:0] csr_train_wdqs_req;
   logic         [NUM_PORTS-1:0] csr_train_deskew_req;
   train_status_t                train_csr_status        [NUM_CHANNELS];
-  train_result_t                train_csr_result        [NUM_CHANNELS][2];
+  train_result_t                train_csr_result        [NUM_PORTS];
+  pwr_cfg_t                     csr_pwr;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
+  pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
+  train_result_t                channel_train_result    [NUM_CHANNELS][2];
   logic                         recfg_csr_fill_done;
   logic                         recfg_refresh_enable    [NUM_CHANNELS];
   logic                         train_recfg_mr8_req     [NUM_CHANNELS];
@@ -170,18 +169,25 @@ module chw_hbmc
       .csr_sched             (csr_sched),
       .csr_refresh           (csr_refresh),
       .csr_delay             (csr_delay),
-      .csr_power             (csr_power),
-      .csr_deskew            (csr_deskew),
+      .csr_train             (csr_train),
+      .csr_train_wdqs_req    (csr_train_wdqs_req),
+      .csr_train_deskew_req  (csr_train_deskew_req),
+      .train_csr_status      (train_csr_status),
+      .train_csr_result      (train_csr_result),
+      .csr_pwr               (csr_pwr),
+      .csr_pwr_sr_enter      (csr_pwr_sr_enter),
+      .csr_pwr_sr_exit       (csr_pwr_sr_exit),
+      .pwr_csr_status        (pwr_csr_status),
       .rdp_csr_events        (rdp_csr_events),
       .axi_csr_decerr        (axi_csr_decerr),
       .phy_aerr              (phy_aerr),
       .phy_derr              (channel_derr),
       .refresh_csr_debt_alarm(refresh_csr_debt_alarm),
-      .train_csr_fail        (train_csr_fail),
-      .train_csr_wdqs_busy   (train_csr_wdqs_busy),
       .irq                   (irq)
   );
 
+  // Power states are not built yet
+  assign pwr_csr_status = '{default: pwr_status_t'(0)};
   always_comb begin
     recfg_csr_fill_done = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -189,23 +195,6 @@ module chw_hbmc
     end
   end
 
-  // Training settings at their register reset values until the register
-  // block serves them
-  always_comb begin
-    csr_train = '0;
-    csr_train.wdqs_high = 8'hff;
-    csr_train.wdqs_step = 8'd1;
-    csr_train.settle = 8'd8;
-    csr_train.samples = 8'd4;
-    csr_train.deskew_high = 8'hff;
-    csr_train.deskew_step = 8'd1;
-    csr_train.coarse_step = 8'd16;
-    csr_train.interval = csr_deskew.interval;
-    csr_train.length = csr_deskew.length;
-    csr_train.gap = csr_deskew.gap;
-  end
-  assign csr_train_wdqs_req = '0;
-  assign csr_train_deskew_req = '0;
 
   chw_recfg #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -313,7 +302,7 @@ module chw_hbmc
         .recfg_train_mr8_ack   (recfg_train_mr8_ack[ch]),
         .recfg_train_block     (recfg_train_block[ch]),
         .train_csr_status      (train_csr_status[ch]),
-        .train_csr_result      (train_csr_result[ch]),
+        .train_csr_result      (channel_train_result[ch]),
         .rdp_csr_events        (channel_rd_events[ch]),
         .axi_csr_decerr        (channel_decerr[ch]),
         .refresh_csr_debt_alarm(refresh_csr_debt_alarm[ch]),
@@ -325,8 +314,6 @@ module chw_hbmc
         .phy_delay             (channel_phy_delay[ch])
     );
 
-    assign train_csr_wdqs_busy[ch] = train_csr_status[ch].wdqs_busy;
-    assign train_csr_fail[ch] = train_csr_result[ch][0].fail || train_csr_result[ch][1].fail;
 
     // Per-PC outputs back to port order
     for (genvar pc = 0; pc < 2; pc++) begin : g_port
@@ -338,6 +325,7 @@ module chw_hbmc
       assign phy_wr[P0+pc] = channel_phy_wr[ch][pc];
       assign phy_rd_en[P0+pc] = channel_phy_rd_en[ch][pc];
       assign phy_delay[P0+pc] = channel_phy_delay[ch][pc];
+      assign train_csr_result[P0+pc] = channel_train_result[ch][pc];
       assign channel_derr[ch][pc] = phy_derr[P0+pc];
     end
 
