@@ -46,11 +46,13 @@ module chw_recfg
     output logic      recfg_dbi_reset     [NUM_CHANNELS],
 
     // Training
-    input  logic train_recfg_mr8_req[NUM_CHANNELS],
-    input  logic train_recfg_wdqs2ck[NUM_CHANNELS],
+    input logic train_recfg_mr8_req[NUM_CHANNELS],
+    input logic train_recfg_wdqs2ck[NUM_CHANNELS],
     output logic recfg_train_mr8_ack[NUM_CHANNELS],
-    output logic recfg_train_block  [NUM_CHANNELS],
-    input  logic train_recfg_active [NUM_CHANNELS],
+    output logic recfg_train_block[NUM_CHANNELS],
+    input logic train_recfg_active[NUM_CHANNELS],
+    input logic train_recfg_init_hold[NUM_CHANNELS],
+    output logic recfg_train_init_done[NUM_CHANNELS],
 
     // Ports and device
     output logic recfg_axi_fill_req [   NUM_PORTS],
@@ -138,6 +140,8 @@ module chw_recfg
         .train_mr8_ack    (recfg_train_mr8_ack[ch]),
         .train_block      (recfg_train_block[ch]),
         .train_active     (train_recfg_active[ch]),
+        .train_init_hold  (train_recfg_init_hold[ch]),
+        .train_init_done  (recfg_train_init_done[ch]),
         .fill_req         (fill_req),
         .fill_done        (fill_done),
         .axi_open         (axi_open),

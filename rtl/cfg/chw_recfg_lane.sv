@@ -4,7 +4,9 @@
 // quiesces the queues, precharges both PCs, writes the MRs back to back and
 // commits the timing set in one cycle once tMOD has passed. MR8 requests of a
 // running training go ahead of a waiting update, because that update in turn
-// waits for the training to end.
+// waits for the training to end. Training at initialization runs between the
+// first commit and the opening of the ports, so no host burst goes out on
+// untrained codes.
 module chw_recfg_lane
   import chw_pkg::*;
   import chw_recfg_pkg::*;
@@ -62,6 +64,8 @@ module chw_recfg_lane
     output logic train_mr8_ack,
     output logic train_block,
     input  logic train_active,
+    input  logic train_init_hold,
+    output logic train_init_done,
 
     // Ports and device
     output logic fill_req[2],
@@ -209,7 +213,7 @@ module chw_recfg_lane
         if (mod_done && dp_idle) begin
           unique case (op_q)
             OP_INIT: begin
-              state_next   = LANE_FILL;
+              state_next   = LANE_NORMAL;
               start_commit = 1'b1;
             end
             OP_UPDATE: begin
@@ -232,6 +236,8 @@ module chw_recfg_lane
           state_next = LANE_HOLD;
           op_next = train_wdqs2ck ? OP_TRAIN_SET : OP_TRAIN_CLEAR;
           train_value_next = train_wdqs2ck;
+        end else if (state_q == LANE_NORMAL && !ports_open_q) begin
+          if (!train_init_hold) state_next = LANE_FILL;
         end else if (state_q == LANE_NORMAL && arfm_start) begin
           state_next = LANE_BLOCK;
           op_next = OP_ARFM;
@@ -467,6 +473,7 @@ module chw_recfg_lane
   assign dbi_reset = dbi_reset_q;
   assign train_mr8_ack = ack_q;
   assign train_block = !initialized_q || (run_ops_block && (state_q != LANE_NORMAL));
+  assign train_init_done = initialized_q;
   assign fill_req[0] = (state_q == LANE_FILL) && fill_enable;
   assign fill_req[1] = (state_q == LANE_FILL) && fill_enable;
   assign axi_open[0] = ports_open_q;

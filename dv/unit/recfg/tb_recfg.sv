@@ -55,6 +55,8 @@ module tb_recfg
   logic recfg_train_mr8_ack[NUM_CHANNELS];
   logic recfg_train_block[NUM_CHANNELS];
   logic train_recfg_active[NUM_CHANNELS];
+  logic train_recfg_init_hold[NUM_CHANNELS];
+  logic recfg_train_init_done[NUM_CHANNELS];
   logic recfg_axi_fill_req[NUM_PORTS];
   logic axi_recfg_fill_done[NUM_PORTS];
   logic recfg_axi_open[NUM_PORTS];
@@ -99,6 +101,8 @@ module tb_recfg
       .recfg_train_mr8_ack   (recfg_train_mr8_ack),
       .recfg_train_block     (recfg_train_block),
       .train_recfg_active    (train_recfg_active),
+      .train_recfg_init_hold (train_recfg_init_hold),
+      .recfg_train_init_done (recfg_train_init_done),
       .recfg_axi_fill_req    (recfg_axi_fill_req),
       .axi_recfg_fill_done   (axi_recfg_fill_done),
       .recfg_axi_open        (recfg_axi_open),
@@ -298,12 +302,29 @@ module tb_recfg
   // ---------------------------------------------------------------------------
   // Sequences
 
-  task automatic init_channels();
+  // Training at initialization may hold channel 0 between its first commit
+  // and the opening of its ports
+  task automatic init_channels(bit hold_for_training = 1'b0);
     int n = 0;
+    if (hold_for_training) train_recfg_init_hold[0] = 1'b1;
     csr_init_req   = 1'b1;
     init_req_cycle = cycle;
     step();
     csr_init_req = 1'b0;
+    if (hold_for_training) begin
+      while (!recfg_train_init_done[0] && n < 5000) begin
+        step();
+        n++;
+      end
+      repeat (50) begin
+        check(
+            recfg_train_init_done[0] && !recfg_axi_open[0] && !recfg_axi_open[1] &&
+                  !recfg_csr_init_done && recfg_mode[0] == MODE_NORMAL && !recfg_train_block[0],
+            "channel initialized, trainable and closed while training holds it");
+        step();
+      end
+      train_recfg_init_hold[0] = 1'b0;
+    end
     while (!recfg_csr_init_done && n < 5000) begin
       step();
       n++;
@@ -476,7 +497,7 @@ module tb_recfg
     int addrs[$];
     int ops[$];
     longint clear_cycle;
-    init_channels();
+    init_channels(1'b1);
     traffic[ch] = 1;
     run(20);
     first = mrs_log[ch].size();
@@ -646,6 +667,7 @@ module tb_recfg
       train_recfg_mr8_req[ch] = 1'b0;
       train_recfg_wdqs2ck[ch] = 1'b0;
       train_recfg_active[ch] = 1'b0;
+      train_recfg_init_hold[ch] = 1'b0;
       txq_recfg_idle[ch] = 1'b1;
       refresh_recfg_idle[ch] = 1'b1;
       refresh_recfg_raa_zero[ch] = 1'b1;
