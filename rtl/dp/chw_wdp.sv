@@ -169,13 +169,13 @@ module chw_wdp
   end
 
   // Burst queue, filled from the slot holding in the cycle after the grant.
-  // The ECC pins idle low with ECC off, except for the training pattern.
+  // The ECC pins stay low with ECC off, for the training pattern as well.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       queue_push[i] = wr_grant_q[i].valid;
       queue_push_data[i] = hold_q[wr_grant_q[i].win_slot][wr_grant_q[i].half];
-      if (!cfg_dp.ecc) queue_push_data[i].ecc = '0;
       if (wr_grant_q[i].train) queue_push_data[i] = train_pattern(wr_grant_q[i].pattern_b);
+      if (!cfg_dp.ecc) queue_push_data[i].ecc = '0;
     end
   end
 

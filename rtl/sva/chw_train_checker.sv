@@ -121,13 +121,22 @@ module chw_train_checker
 
     a_col_candidate :
     assert property (@(posedge clk) disable iff (!rst_n)
-        train_pack_col_cand[pc].valid |-> train_txq_hold[pc] && txq_train_idle[pc]
+        train_pack_col_cand[pc].valid |-> train_txq_hold[pc]
         && window_apply[pc] && train_pack_col_cand[pc].req.bank == '0
         && train_pack_col_cand[pc].req.col < col_t'(2)
         && train_pack_col_cand[pc].req.cmd inside {COL_WR, COL_RD}
         && !train_pack_col_cand[pc].req.auto_pre
         && train_pack_col_cand[pc].tag.dest == TAG_TRAIN
         && train_pack_col_cand[pc].tag.half == train_pack_col_cand[pc].req.col[0]);
+
+    // Sweep codes only with the queue and the data paths idle
+    a_codes_after_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        window_apply[pc]
+    ) |-> $past(
+        txq_train_idle[pc]
+    ) && train_txq_hold[pc])
+    else $error("PC%0d sweep codes applied with host bursts in flight", pc);
 
     a_row_grant_candidate :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -66,6 +66,7 @@ module chw_channel
     output logic      train_recfg_active,
     input  logic      recfg_train_mr8_ack,
     input  logic      recfg_train_block,
+    output logic      train_recfg_init_hold,
 
     // Events
     output rd_events_t rdp_csr_events        [NUM_PCS],
@@ -80,7 +81,8 @@ module chw_channel
     output logic      [11:0] phy_rd_en [NUM_PCS],
     input  phy_rd_t          phy_rd    [NUM_PCS],
     input  logic      [ 2:0] phy_derr  [NUM_PCS],
-    output phy_delay_t       phy_delay [NUM_PCS]
+    output phy_delay_t       phy_delay [NUM_PCS],
+    output logic      [ 2:0] train_csr_derr [NUM_PCS]
 );
 
   // Per-PC wiring
@@ -143,6 +145,8 @@ module chw_channel
   logic                            rdp_train_error              [NUM_PCS];
   logic                            train_txq_hold               [NUM_PCS];
   logic                            refresh_train_urgent         [NUM_PCS];
+  logic                            refresh_train_act_block      [NUM_PCS];
+  logic                            dp_train_idle                [NUM_PCS];
   row_cand_t                       txq_row_cand_held            [NUM_PCS];
   logic                            train_pwr_pending;
 
@@ -157,6 +161,9 @@ module chw_channel
     // queue cannot close or reopen bank 0 under the window
     assign txq_row_cand_held[pc] = train_txq_hold[pc] ? '0 : txq_pack_row_cand[pc];
     assign refresh_train_urgent[pc] = refresh_pack_urgent[pc] || (refresh_txq_bank_hold[pc] != '0);
+    assign refresh_train_act_block[pc] = refresh_txq_act_block[pc][0] || refresh_txq_bank_hold[pc][0];
+    // Sweep codes go to the PHY only once the PC's last host burst is off the pins
+    assign dp_train_idle[pc] = txq_pc_idle[pc] && !wdp_busy[pc] && !rdp_busy[pc];
 
     chw_axi_port #(
         .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -371,6 +378,7 @@ module chw_channel
       .cfg_train            (csr_train),
       .cfg_map              (csr_map),
       .cfg_timing           (recfg_timing),
+      .cfg_dp               (recfg_dp),
       .cfg_mode             (recfg_mode),
       .csr_train_wdqs_req   (csr_train_wdqs_req),
       .csr_train_deskew_req (csr_train_deskew_req),
@@ -380,9 +388,11 @@ module chw_channel
       .train_recfg_active   (train_recfg_active),
       .recfg_train_mr8_ack  (recfg_train_mr8_ack),
       .recfg_train_block    (recfg_train_block),
+      .train_recfg_init_hold(train_recfg_init_hold),
       .train_txq_hold       (train_txq_hold),
-      .txq_train_idle       (txq_pc_idle),
+      .txq_train_idle       (dp_train_idle),
       .refresh_train_urgent (refresh_train_urgent),
+      .refresh_train_act_block(refresh_train_act_block),
       .pwr_train_state      (PSTATE_ACTIVE),
       .train_pwr_pending    (train_pwr_pending),
       .train_pack_row_cand  (train_pack_row_cand),
@@ -397,6 +407,7 @@ module chw_channel
       .phy_derr             (phy_derr),
       .csr_delay            (csr_delay),
       .train_phy_delay      (phy_delay),
+      .train_csr_derr       (train_csr_derr),
       .train_csr_status     (train_csr_status),
       .train_csr_result     (train_csr_result)
   );

@@ -114,6 +114,9 @@ module chw_hbmc
   logic                         train_recfg_active      [NUM_CHANNELS];
   logic                         recfg_train_mr8_ack     [NUM_CHANNELS];
   logic                         recfg_train_block       [NUM_CHANNELS];
+  logic                         train_recfg_init_hold   [NUM_CHANNELS];
+  logic                         recfg_train_init_done   [NUM_CHANNELS];
+  logic         [CK_PER_CYCLE-1:0] channel_csr_derr     [NUM_CHANNELS][2];
 
   // Events
   rd_events_t                   rdp_csr_events          [NUM_PORTS];
@@ -181,7 +184,7 @@ module chw_hbmc
       .rdp_csr_events        (rdp_csr_events),
       .axi_csr_decerr        (axi_csr_decerr),
       .phy_aerr              (phy_aerr),
-      .phy_derr              (channel_derr),
+      .phy_derr              (channel_csr_derr),
       .refresh_csr_debt_alarm(refresh_csr_debt_alarm),
       .irq                   (irq)
   );
@@ -234,6 +237,8 @@ module chw_hbmc
       .recfg_train_mr8_ack   (recfg_train_mr8_ack),
       .recfg_train_block     (recfg_train_block),
       .train_recfg_active    (train_recfg_active),
+      .train_recfg_init_hold (train_recfg_init_hold),
+      .recfg_train_init_done (recfg_train_init_done),
       .recfg_dbi_reset       (recfg_dbi_reset),
       .recfg_axi_fill_req    (recfg_axi_fill_req),
       .axi_recfg_fill_done   (axi_recfg_fill_done),
@@ -295,12 +300,13 @@ module chw_hbmc
         .csr_train_wdqs_req    (csr_train_wdqs_req[ch]),
         .csr_train_deskew_req  (csr_train_deskew_req[P1:P0]),
         .csr_delay             (csr_delay[ch]),
-        .recfg_train_init_done (recfg_csr_init_done),
+        .recfg_train_init_done (recfg_train_init_done[ch]),
         .train_recfg_mr8_req   (train_recfg_mr8_req[ch]),
         .train_recfg_wdqs2ck   (train_recfg_wdqs2ck[ch]),
         .train_recfg_active    (train_recfg_active[ch]),
         .recfg_train_mr8_ack   (recfg_train_mr8_ack[ch]),
         .recfg_train_block     (recfg_train_block[ch]),
+        .train_recfg_init_hold (train_recfg_init_hold[ch]),
         .train_csr_status      (train_csr_status[ch]),
         .train_csr_result      (channel_train_result[ch]),
         .rdp_csr_events        (channel_rd_events[ch]),
@@ -311,7 +317,8 @@ module chw_hbmc
         .phy_rd_en             (channel_phy_rd_en[ch]),
         .phy_rd                ('{phy_rd[P0], phy_rd[P1]}),
         .phy_derr              (channel_derr[ch]),
-        .phy_delay             (channel_phy_delay[ch])
+        .phy_delay             (channel_phy_delay[ch]),
+        .train_csr_derr        (channel_csr_derr[ch])
     );
 
 

@@ -2,7 +2,8 @@
 // deskew sweep of each PC. Alignment and deskew windows exclude each other;
 // an alignment waits for open windows to close and holds new ones off. While
 // a window or the alignment runs, its codes replace the register codes on the
-// PHY; at all other times the registers drive the PHY.
+// PHY; at all other times the registers drive the PHY. Training at
+// initialization holds the ports closed until it has finished.
 module chw_train
   import chw_pkg::*;
   import chw_train_pkg::*;
@@ -17,9 +18,11 @@ module chw_train
 
     // Settings and requests
     input train_cfg_t       cfg_train,
-    // Only the training row fields of the address map are used
+    // Only the training row fields of the address map and the DBI and ECC
+    // options are used
     /* verilator lint_off UNUSEDSIGNAL */
     input map_cfg_t         cfg_map              [2],
+    input dp_cfg_t          cfg_dp,
     /* verilator lint_on UNUSEDSIGNAL */
     input timing_t          cfg_timing,
     input chan_mode_e       cfg_mode,
@@ -33,11 +36,13 @@ module chw_train
     output logic train_recfg_active,
     input  logic recfg_train_mr8_ack,
     input  logic recfg_train_block,
+    output logic train_recfg_init_hold,
 
     // Queue hold per PC
-    output logic train_txq_hold      [2],
-    input  logic txq_train_idle      [2],
-    input  logic refresh_train_urgent[2],
+    output logic train_txq_hold         [2],
+    input  logic txq_train_idle         [2],
+    input  logic refresh_train_urgent   [2],
+    input  logic refresh_train_act_block[2],
 
     // Power
     input  pwr_state_e pwr_train_state,
@@ -60,6 +65,7 @@ module chw_train
     input  logic       [CK_PER_CYCLE-1:0] phy_derr       [2],
     input  phy_delay_t                    csr_delay      [2],
     output phy_delay_t                    train_phy_delay[2],
+    output logic       [CK_PER_CYCLE-1:0] train_csr_derr [2],
 
     // Registers
     output train_status_t train_csr_status,
@@ -70,6 +76,9 @@ module chw_train
   logic init_seen_q;
   logic init_pulse;
   logic [1:0] deskew_init_q;
+  logic align_init_q;
+  logic [1:0] sweep_init_q;
+  logic [1:0] sweep_busy_q;
 
   assign init_pulse = recfg_train_init_done && !init_seen_q;
 
@@ -111,14 +120,27 @@ module chw_train
     if (!rst_n) begin
       init_seen_q   <= 1'b0;
       deskew_init_q <= '0;
+      align_init_q  <= 1'b0;
+      sweep_init_q  <= '0;
+      sweep_busy_q  <= '0;
     end else begin
       if (recfg_train_init_done) init_seen_q <= 1'b1;
+      sweep_busy_q <= sweep_busy;
+      if (init_pulse && cfg_train.wdqs_at_init) align_init_q <= 1'b1;
+      else if (align_reporting) align_init_q <= 1'b0;
       for (int pc = 0; pc < 2; pc++) begin
         if (init_pulse && cfg_train.deskew_at_init) deskew_init_q[pc] <= 1'b1;
         else if (deskew_start[pc]) deskew_init_q[pc] <= 1'b0;
+        if (init_pulse && cfg_train.deskew_at_init) sweep_init_q[pc] <= 1'b1;
+        else if (!deskew_init_q[pc] && sweep_busy_q[pc] && !sweep_busy[pc])
+          sweep_init_q[pc] <= 1'b0;
       end
     end
   end
+
+  // The ports open once the training at initialization is over
+  assign train_recfg_init_hold = (!init_seen_q && (cfg_train.wdqs_at_init || cfg_train.deskew_at_init))
+      || align_init_q || (sweep_init_q != '0);
 
   chw_train_wdqs u_wdqs (
       .clk          (clk),
@@ -167,6 +189,7 @@ module chw_train
         .coarse       (cfg_train.coarse_step),
         .interval     (cfg_train.interval),
         .row_enable   (cfg_map[pc].train_row_en),
+        .dbi_enable   (cfg_dp.rd_dbi || cfg_dp.wr_dbi),
         .start_request(deskew_start[pc]),
         .report_block (align_reporting),
         .csr_delay    (csr_delay[pc]),
@@ -200,6 +223,7 @@ module chw_train
         .col_cand      (train_pack_col_cand[pc]),
         .col_grant     (pack_train_col_grant[pc]),
         .bank_open     (pack_bank_open[pc][0]),
+        .act_block     (refresh_train_act_block[pc]),
         .result_valid  (compare_valid[pc]),
         .result_fail   (compare_fail[pc]),
         .codes_apply   (window_apply[pc]),
@@ -212,6 +236,7 @@ module chw_train
     chw_train_compare u_compare (
         .clk          (clk),
         .rst_n        (rst_n),
+        .ecc_check    (cfg_dp.ecc),
         .in_valid     (rdp_train_valid[pc]),
         .in_pattern_b (rdp_train_index[pc][0]),
         .in_data      (rdp_train_data[pc]),
@@ -245,6 +270,27 @@ module chw_train
 
   assign train_phy_delay[0] = delay_q[0];
   assign train_phy_delay[1] = delay_q[1];
+
+  // DERR of frames sent on sweep codes is not an error to log. A frame on
+  // the PHY in cycle c carries the codes applied in c - 1 and returns its
+  // DERR in c + DERR_LATENCY.
+  localparam int MASK_DELAY = DERR_LATENCY + 1;
+
+  logic [MASK_DELAY-1:0] derr_mask_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derr_mask_q <= '{default: '0};
+    end else begin
+      for (int pc = 0; pc < 2; pc++) begin
+        derr_mask_q[pc] <= {derr_mask_q[pc][MASK_DELAY-2:0], window_apply[pc]};
+      end
+    end
+  end
+
+  for (genvar pc = 0; pc < 2; pc++) begin : g_derr
+    assign train_csr_derr[pc] = (derr_mask_q[pc][MASK_DELAY-1] || align_busy) ? '0 : phy_derr[pc];
+  end
 
   // Reconfiguration, power and registers
   assign train_recfg_active = align_running || (window_open != '0);

@@ -1,6 +1,6 @@
 // Compares a training read burst with its pattern in three registered
 // stages: capture, a mismatch flag per pin over the eight UI, and the OR of
-// each deskew group's pins.
+// each deskew group's pins. The ECC pins count only with host ECC on.
 module chw_train_compare
   import chw_pkg::*;
   import chw_dp_pkg::*;
@@ -8,6 +8,7 @@ module chw_train_compare
 (
     input  logic        clk,
     input  logic        rst_n,
+    input  logic        ecc_check,
     input  logic        in_valid,
     input  logic        in_pattern_b,
     input  burst_dq_t   in_data,
@@ -52,6 +53,8 @@ module chw_train_compare
       dq_error_d |= capture_q.dq[ui] ^ PATTERN_A.dq[ui] ^ {DQ_BITS{capture_pattern_b_q}};
       ecc_error_d |= capture_q.ecc[ui] ^ PATTERN_A.ecc[ui] ^ {ECC_BITS{capture_pattern_b_q}};
     end
+    // The ECC pins carry the pattern only with host ECC on
+    if (!ecc_check) ecc_error_d = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

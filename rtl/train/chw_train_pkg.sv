@@ -18,12 +18,13 @@ package chw_train_pkg;
   localparam int QUIESCE_SETTLE_CYCLES = 2;
   localparam int SETTLE_BITS = 2;
 
+  // Cycles from a frame on the PHY to its DERR, as the frame interface
+  // returns read data
+  localparam int DERR_LATENCY = 2;
+
   // Window timing in CK. Elapsed time counts three per cycle up to the
   // longest window of 4095 cycles.
   localparam int ELAPSED_BITS = 14;
-  localparam int DRAIN_BITS = 8;
-  // Last data of the queue's bursts off the pins after the window empties
-  localparam int DRAIN_MARGIN_CK = 24;
   // RD grant to the compare result, beyond RL
   localparam int READ_RETURN_CK = 54;
   // WR grant to the end of its burst, beyond WL and tWR
@@ -74,6 +75,7 @@ package chw_train_pkg;
     ALIGN_SAMPLE,
     ALIGN_DECIDE,
     ALIGN_CLEAR,
+    ALIGN_TAIL,
     ALIGN_REPORT
   } align_state_e;
 

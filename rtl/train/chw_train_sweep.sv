@@ -5,7 +5,8 @@
 // at their new centres. Each step is one window; the centre of a group's eye
 // is (first pass + last pass) >> 1. We report once at the end: the codes of
 // the groups that passed both sweeps are loaded, the others are reported
-// failed and keep the codes the registers hold.
+// failed and keep the codes the registers hold. A sweep needs the training
+// row and DBI off on both directions, or it fails at once.
 module chw_train_sweep
   import chw_pkg::*;
   import chw_train_pkg::*;
@@ -20,6 +21,7 @@ module chw_train_sweep
     input logic [DELAY_CODE_BITS-1:0] coarse,
     input logic [               23:0] interval,
     input logic                       row_enable,
+    input logic                       dbi_enable,
 
     // Starts and reports
     input logic       start_request,
@@ -90,7 +92,12 @@ module chw_train_sweep
   logic periodic_due;
   logic start;
 
-  assign periodic_due = (interval != '0) && row_enable && (interval_count_q >= interval);
+  logic runnable;
+
+  // With DBI a failing DBI pin inverts its whole byte, so the groups of a
+  // byte cannot be told apart
+  assign runnable = row_enable && !dbi_enable;
+  assign periodic_due = (interval != '0) && runnable && (interval_count_q >= interval);
   assign start = (phase_q == SWEEP_IDLE) && (start_request || periodic_due);
 
   // Step arithmetic
@@ -140,7 +147,7 @@ module chw_train_sweep
     phase_next = phase_q;
     unique case (phase_q)
       SWEEP_IDLE: begin
-        if (start) phase_next = row_enable ? SWEEP_CHECK : SWEEP_REPORT;
+        if (start) phase_next = runnable ? SWEEP_CHECK : SWEEP_REPORT;
       end
       SWEEP_CHECK: begin
         if (abandon) phase_next = SWEEP_REPORT;
@@ -254,7 +261,7 @@ module chw_train_sweep
         rd_ok_q <= '0;
         aborts_q <= '0;
         abandoned_q <= 1'b0;
-        disabled_q <= !row_enable;
+        disabled_q <= !runnable;
         report_second_q <= 1'b0;
         outer_q <= low;
         inner_q <= low;
@@ -315,7 +322,7 @@ module chw_train_sweep
         report_second_q <= 1'b1;
         fail_status_q   <= disabled_q || abandoned_q || (rd_ok_q != '1);
       end
-      if (phase_q != SWEEP_IDLE || interval == '0 || !row_enable) interval_count_q <= '0;
+      if (phase_q != SWEEP_IDLE || interval == '0 || !runnable) interval_count_q <= '0;
       else if (interval_count_q != '1) interval_count_q <= interval_count_q + 1'b1;
     end
   end

@@ -4,7 +4,8 @@
 // time, and the step reads Early when more than half of them are high. A PC
 // stops at the first Late code after an Early one; WDQS runs in whole cycles
 // until both PCs have stopped, so the pulse count is even. Then WDQS2CK is
-// cleared and the trained codes are reported.
+// cleared, and after SETTLE more cycles, so that no late DERR sample is taken
+// for an error, the trained codes are reported.
 module chw_train_wdqs
   import chw_pkg::*;
   import chw_train_pkg::*;
@@ -108,7 +109,8 @@ module chw_train_wdqs
       ALIGN_SETTLE: if (timer_q == '0) state_next = ALIGN_SAMPLE;
       ALIGN_SAMPLE: if (last_sample) state_next = ALIGN_DECIDE;
       ALIGN_DECIDE: state_next = (searching_next == '0) ? ALIGN_CLEAR : ALIGN_SETTLE;
-      ALIGN_CLEAR: if (mr8_ack) state_next = ALIGN_REPORT;
+      ALIGN_CLEAR: if (mr8_ack) state_next = ALIGN_TAIL;
+      ALIGN_TAIL: if (timer_q == '0) state_next = ALIGN_REPORT;
       ALIGN_REPORT: state_next = ALIGN_IDLE;
       default: state_next = ALIGN_IDLE;
     endcase
@@ -162,6 +164,8 @@ module chw_train_wdqs
         if (!last_sample) timer_q <= timer_q - 1'b1;
         else timer_q <= settle;
       end
+      if (state_q == ALIGN_CLEAR) timer_q <= settle;
+      if (state_q == ALIGN_TAIL && timer_q != '0) timer_q <= timer_q - 1'b1;
 
       // Step decisions
       if (decide) begin

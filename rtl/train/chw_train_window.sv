@@ -2,7 +2,8 @@
 // issue window is empty, closes bank 0 if the queue left it open, opens the
 // training row, writes patterns A and B to columns 0 and 1, reads both back
 // and closes the row before the hold is released. The sweep's codes reach
-// the PHY only after the queue's last data has left the pins. We stop issuing
+// the PHY only once the queue and the PC's data paths are idle, so the last
+// host burst has left the pins. We stop issuing
 // as soon as the close-out would no longer fit into DESKEW_LENGTH, so an
 // aborted window still ends in time.
 module chw_train_window
@@ -38,6 +39,7 @@ module chw_train_window
     output col_cand_t col_cand,
     input  logic      col_grant,
     input  logic      bank_open,
+    input  logic      act_block,
 
     // Compare results
     input logic        result_valid,
@@ -91,7 +93,6 @@ module chw_train_window
   ck_t elapsed_q;
   logic [15:0] gap_count_q;
   logic released_q;
-  logic [DRAIN_BITS-1:0] drain_q;
   logic hold_q;
   logic apply_q;
   logic pre_needed_q;
@@ -130,13 +131,11 @@ module chw_train_window
   logic deadline_q;
   logic abort_now;
   logic gap_done;
-  logic drain_done;
   logic start;
 
   assign abort_now = deadline_q && !aborted_q && !last_granted &&
       ((state_q == WIN_HOLD) || ((state_q == WIN_OPEN) && (col_step_q != 3'(COL_STEPS))));
   assign gap_done = gap_count_q >= gap;
-  assign drain_done = (drain_q == '0);
   assign start = (state_q == WIN_IDLE) && !released_q && step_req && gap_done && start_allowed;
 
   // Next state
@@ -213,7 +212,6 @@ module chw_train_window
       elapsed_q <= '0;
       gap_count_q <= '1;
       released_q <= 1'b0;
-      drain_q <= '0;
       hold_q <= 1'b0;
       apply_q <= 1'b0;
       pre_needed_q <= 1'b0;
@@ -262,17 +260,11 @@ module chw_train_window
         if (abort_now) aborted_q <= 1'b1;
       end
 
-      // Bank state and drain from the moment the queue is idle
+      // Bank state and codes from the moment the queue and data paths are idle
       if (state_q == WIN_HOLD && state_next == WIN_OPEN) begin
         pre_needed_q <= bank_open;
-        drain_q <= DRAIN_BITS'(cfg_timing.rl > cfg_timing.wl ? cfg_timing.rl : cfg_timing.wl)
-            + DRAIN_BITS'(DRAIN_MARGIN_CK);
-      end else if (drain_q > DRAIN_BITS'(CK_PER_CYCLE)) begin
-        drain_q <= drain_q - DRAIN_BITS'(CK_PER_CYCLE);
-      end else begin
-        drain_q <= '0;
+        apply_q <= 1'b1;
       end
-      if (state_q == WIN_OPEN && drain_done && !aborted_q && !abort_now) apply_q <= 1'b1;
 
       // Release
       if (state_q != WIN_IDLE && state_next == WIN_IDLE) begin
@@ -291,7 +283,10 @@ module chw_train_window
   assign step_pass = ~fail_q;
 
   assign txq_hold = hold_q;
-  assign row_cand = row_cand_q;
+  // An ACT waits while refresh blocks or holds bank 0 (RAAMMT or urgent work);
+  // the block is applied here as well, because it can rise after the
+  // candidate was registered
+  assign row_cand = (row_cand_q.req.cmd == ROW_ACT && act_block) ? '0 : row_cand_q;
   assign col_cand = col_cand_q;
   assign codes_apply = apply_q;
   assign window_open = (state_q != WIN_IDLE);

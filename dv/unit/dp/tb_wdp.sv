@@ -102,8 +102,7 @@ module tb_wdp;
         logic [ECC_BITS-1:0] ecc;
         logic dpar;
         model.encode(expected[index].dq, cfg_dp.wr_dbi, pins, dbi);
-        // Training bursts drive their pattern's ECC bits even with ECC off
-        ecc  = (cfg_dp.ecc || expected[index].train) ? expected[index].ecc : '0;
+        ecc  = cfg_dp.ecc ? expected[index].ecc : '0;
         dpar = cfg_dp.wr_dpar && ((^pins) ^ (^dbi) ^ (^ecc));
         expected.delete(index);
         ui_seen++;
