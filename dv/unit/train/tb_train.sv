@@ -77,6 +77,8 @@ module tb_train #(
   logic recfg_train_mr8_ack[1];
   logic recfg_train_block[1];
   logic train_recfg_active[1];
+  logic train_recfg_init_hold[1];
+  logic recfg_train_init_done[1];
   logic recfg_axi_fill_req[NUM_PCS];
   logic axi_recfg_fill_done[NUM_PCS];
   logic recfg_axi_open[NUM_PCS];
@@ -118,8 +120,11 @@ module tb_train #(
 
   // Training
   logic train_txq_hold[NUM_PCS];
+  logic txq_idle[NUM_PCS];
   logic txq_train_idle[NUM_PCS];
   logic refresh_train_urgent[NUM_PCS];
+  logic refresh_train_act_block[NUM_PCS];
+  logic [2:0] train_csr_derr[NUM_PCS];
   logic train_pwr_pending;
   logic [2:0] phy_aerr;
   logic [2:0] model_derr[NUM_PCS];
@@ -138,6 +143,10 @@ module tb_train #(
   bit txq_traffic;
   int derr_noise_percent;
   int windows[NUM_PCS];
+  int derr_raw;
+  int rfm_grants;
+  int derr_logged;
+  int open_rise_cycle;
   int aborted[NUM_PCS];
   int window_reads[NUM_PCS];
   int completed[NUM_PCS];
@@ -191,6 +200,8 @@ module tb_train #(
       .recfg_train_mr8_ack   (recfg_train_mr8_ack),
       .recfg_train_block     (recfg_train_block),
       .train_recfg_active    (train_recfg_active),
+      .train_recfg_init_hold (train_recfg_init_hold),
+      .recfg_train_init_done (recfg_train_init_done),
       .recfg_dbi_reset       (recfg_dbi_reset),
       .recfg_axi_fill_req    (recfg_axi_fill_req),
       .axi_recfg_fill_done   (axi_recfg_fill_done),
@@ -199,7 +210,7 @@ module tb_train #(
   );
 
   assign axi_recfg_fill_done = '{1'b1, 1'b1};
-  assign txq_recfg_idle[0] = txq_train_idle[0] && txq_train_idle[1];
+  assign txq_recfg_idle[0] = txq_idle[0] && txq_idle[1];
   assign dp_recfg_idle[0] = !(wdp_busy[0] || wdp_busy[1] || rdp_busy[0] || rdp_busy[1]);
   assign txq_pack_col_cand = '{default: '0};
   assign txq_pack_row_cand = '{default: '0};
@@ -281,6 +292,9 @@ module tb_train #(
 
     assign no_data = '0;
     assign refresh_train_urgent[pc] = refresh_pack_urgent[pc] || (refresh_txq_bank_hold[pc] != '0);
+    assign refresh_train_act_block[pc] = refresh_txq_act_block[pc][0] ||
+        refresh_txq_bank_hold[pc][0];
+    assign txq_train_idle[pc] = txq_idle[pc] && !wdp_busy[pc] && !rdp_busy[pc];
 
     chw_wdp u_wdp (
         .clk                 (clk),
@@ -340,39 +354,43 @@ module tb_train #(
   chw_train #(
       .SID_BITS(SID_BITS)
   ) u_train (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cfg_train            (cfg_train),
-      .cfg_map              (cfg_map),
-      .cfg_timing           (recfg_timing[0]),
-      .cfg_mode             (recfg_mode[0]),
-      .csr_train_wdqs_req   (wdqs_req),
-      .csr_train_deskew_req (deskew_req),
-      .recfg_train_init_done(recfg_init_done),
-      .train_recfg_mr8_req  (train_recfg_mr8_req[0]),
-      .train_recfg_wdqs2ck  (train_recfg_wdqs2ck[0]),
-      .train_recfg_active   (train_recfg_active[0]),
-      .recfg_train_mr8_ack  (recfg_train_mr8_ack[0]),
-      .recfg_train_block    (recfg_train_block[0]),
-      .train_txq_hold       (train_txq_hold),
-      .txq_train_idle       (txq_train_idle),
-      .refresh_train_urgent (refresh_train_urgent),
-      .pwr_train_state      (pwr_state),
-      .train_pwr_pending    (train_pwr_pending),
-      .train_pack_row_cand  (train_pack_row_cand),
-      .pack_train_row_grant (pack_train_row_grant),
-      .train_pack_col_cand  (train_pack_col_cand),
-      .pack_train_col_grant (pack_train_col_grant),
-      .pack_bank_open       (pack_bank_open),
-      .rdp_train_valid      (rdp_train_valid),
-      .rdp_train_index      (rdp_train_index),
-      .rdp_train_data       (rdp_train_data),
-      .rdp_train_ecc        (rdp_train_ecc),
-      .phy_derr             (phy_derr),
-      .csr_delay            (csr_delay),
-      .train_phy_delay      (train_phy_delay),
-      .train_csr_status     (train_csr_status),
-      .train_csr_result     (train_csr_result)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg_train              (cfg_train),
+      .cfg_map                (cfg_map),
+      .cfg_timing             (recfg_timing[0]),
+      .cfg_dp                 (recfg_dp[0]),
+      .cfg_mode               (recfg_mode[0]),
+      .csr_train_wdqs_req     (wdqs_req),
+      .csr_train_deskew_req   (deskew_req),
+      .recfg_train_init_done  (recfg_train_init_done[0]),
+      .train_recfg_mr8_req    (train_recfg_mr8_req[0]),
+      .train_recfg_wdqs2ck    (train_recfg_wdqs2ck[0]),
+      .train_recfg_active     (train_recfg_active[0]),
+      .recfg_train_mr8_ack    (recfg_train_mr8_ack[0]),
+      .recfg_train_block      (recfg_train_block[0]),
+      .train_recfg_init_hold  (train_recfg_init_hold[0]),
+      .train_txq_hold         (train_txq_hold),
+      .txq_train_idle         (txq_train_idle),
+      .refresh_train_urgent   (refresh_train_urgent),
+      .refresh_train_act_block(refresh_train_act_block),
+      .pwr_train_state        (pwr_state),
+      .train_pwr_pending      (train_pwr_pending),
+      .train_pack_row_cand    (train_pack_row_cand),
+      .pack_train_row_grant   (pack_train_row_grant),
+      .train_pack_col_cand    (train_pack_col_cand),
+      .pack_train_col_grant   (pack_train_col_grant),
+      .pack_bank_open         (pack_bank_open),
+      .rdp_train_valid        (rdp_train_valid),
+      .rdp_train_index        (rdp_train_index),
+      .rdp_train_data         (rdp_train_data),
+      .rdp_train_ecc          (rdp_train_ecc),
+      .phy_derr               (phy_derr),
+      .csr_delay              (csr_delay),
+      .train_phy_delay        (train_phy_delay),
+      .train_csr_derr         (train_csr_derr),
+      .train_csr_status       (train_csr_status),
+      .train_csr_result       (train_csr_result)
   );
 
   hbm3_channel_model #(
@@ -444,8 +462,8 @@ module tb_train #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int pc = 0; pc < NUM_PCS; pc++) begin
-        txq_busy_left[pc]  <= 0;
-        txq_train_idle[pc] <= 1'b1;
+        txq_busy_left[pc] <= 0;
+        txq_idle[pc] <= 1'b1;
       end
     end else begin
       for (int pc = 0; pc < NUM_PCS; pc++) begin
@@ -457,8 +475,8 @@ module tb_train #(
             ) == 0) begin
           left = $urandom_range(1, 12);
         end
-        txq_busy_left[pc]  <= left;
-        txq_train_idle[pc] <= (left == 0);
+        txq_busy_left[pc] <= left;
+        txq_idle[pc] <= (left == 0);
       end
     end
   end
@@ -476,6 +494,24 @@ module tb_train #(
           reports[pc].push_back('{cycle, result});
         end
       end
+    end
+  end
+
+  // DERR as the device drives it and as it goes to the error log, RFM
+  // grants, and the cycle the ports open
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int pc = 0; pc < NUM_PCS; pc++) begin
+        if (pack_pc_grants[pc].row.valid && pack_pc_grants[pc].row.req.cmd == ROW_RFMPB)
+          rfm_grants++;
+      end
+      for (int pc = 0; pc < NUM_PCS; pc++) begin
+        derr_raw += $countones(phy_derr[pc]);
+        derr_logged += $countones(train_csr_derr[pc]);
+      end
+      if (recfg_axi_open[0] && open_rise_cycle < 0) open_rise_cycle = cycle;
+    end else begin
+      open_rise_cycle = -1;
     end
   end
 
@@ -968,6 +1004,92 @@ module tb_train #(
     end
   endtask
 
+  // Write DPAR errors of the sweep reach DERR but never the error log
+  task automatic scenario_dpar();
+    mr_shadow[0][0] = 8'h30;
+    derr_raw = 0;
+    derr_logged = 0;
+    scenario_groups(1'b0);
+    $display("DERR bits: %0d from the device, %0d logged", derr_raw, derr_logged);
+    check(derr_raw > 0, "no write DPAR error during the sweep");
+    check(derr_logged == 0, "DERR of training writes reached the error log");
+  endtask
+
+  // With DBI on either direction a request fails at once and opens no window
+  task automatic scenario_dbi_refused();
+    mr_shadow[0][0] = $urandom_range(0, 1) ? 8'h01 : 8'h02;
+    initialize();
+    request_deskew(2'b11);
+    wait_idle(1000);
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      check(
+          reports[pc].size() == 1 && reports[pc][0].result.fail &&
+                reports[pc][0].result.fail_kind == TRAIN_KIND_WRITE &&
+                reports[pc][0].result.fail_groups == '0 && !reports[pc][0].result.load_wr,
+          $sformatf("PC%0d request with DBI on", pc));
+      check(windows[pc] == 0, $sformatf("PC%0d window with DBI on", pc));
+      check(train_csr_status.deskew_fail[pc], $sformatf("PC%0d DESKEW_FAIL with DBI on", pc));
+    end
+    // No periodic sweep either
+    cfg_train.interval = 24'd100;
+    run(1000);
+    check(windows[0] + windows[1] == 0 && train_csr_status.deskew_busy == '0,
+          "periodic sweep with DBI on");
+  endtask
+
+  // Training's own ACTs raise RAA on bank 0: at RAAMMT the window's ACT waits
+  // for the RFM, which the device model checks
+  task automatic scenario_raa();
+    phy_delay_t start[NUM_PCS];
+    cfg_refresh.dev_rfm = 1'b1;
+    cfg_refresh.raa_enable = 4'b0001;
+    cfg_refresh.level[0] = '{imt: 8'd3, mmt: 8'd6, dec: 8'd1};
+    u_model.set_refresh_device(cfg_refresh);
+    cfg_train.deskew_low = 8'd0;
+    cfg_train.deskew_high = 8'd63;
+    cfg_train.gap = 16'd0;
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      random_eyes(pc, 1'b0);
+      start[pc] = csr_delay[pc];
+    end
+    initialize();
+    request_deskew(2'b11);
+    wait_idle(1_000_000);
+    for (int pc = 0; pc < NUM_PCS; pc++) check_deskew(pc, start[pc], 0);
+    check(rfm_grants > 0, "no RFM during the sweep");
+  endtask
+
+  // Steps of zero count as one, and a range that ends at code 255 ends
+  task automatic scenario_steps_zero();
+    phy_delay_t start[NUM_PCS];
+    initialize();
+    cfg_train.deskew_low = 8'd240;
+    cfg_train.deskew_high = 8'd255;
+    cfg_train.deskew_step = 8'd0;
+    cfg_train.coarse_step = 8'd0;
+    cfg_train.gap = 16'd4;
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      for (int group = 0; group < DESKEW_GROUPS; group++) begin
+        set_eyes(pc, group, 244 + group, 255, 250 - group, 255);
+      end
+      start[pc] = csr_delay[pc];
+    end
+    request_deskew(2'b11);
+    wait_idle(200_000);
+    for (int pc = 0; pc < NUM_PCS; pc++) check_deskew(pc, start[pc], 0);
+
+    // WDQS: one edge never reached before 255, one found at 255
+    cfg_train.wdqs_low  = 8'd250;
+    cfg_train.wdqs_high = 8'd255;
+    cfg_train.wdqs_step = 8'd0;
+    set_wdqs_edge(0, 300);
+    set_wdqs_edge(1, 255);
+    for (int pc = 0; pc < NUM_PCS; pc++) reports[pc].delete();
+    request_wdqs();
+    wait_idle(20_000);
+    for (int pc = 0; pc < NUM_PCS; pc++) check_wdqs(pc, 0, 0);
+  endtask
+
   // Alignment with the edge inside, below and above the range, with and
   // without DERR noise
   task automatic scenario_wdqs(bit noise);
@@ -1077,8 +1199,10 @@ module tb_train #(
       start[pc] = csr_delay[pc];
     end
 
-    // Alignment first, then both sweeps
-    initialize();
+    // Alignment first, then both sweeps, all before the ports open
+    init_req = 1'b1;
+    step();
+    init_req = 1'b0;
     while (!train_csr_status.wdqs_busy && cycle < 10_000) step();
     check(train_csr_status.wdqs_busy, "alignment started at initialization");
     while (train_csr_status.wdqs_busy) begin
@@ -1086,6 +1210,12 @@ module tb_train #(
       step();
     end
     wait_idle(1_000_000);
+    while (!recfg_init_done && cycle < WATCHDOG_CYCLES) step();
+    check(
+        open_rise_cycle >= 0 && reports[0].size() >= 2 && reports[1].size() >= 2 &&
+              open_rise_cycle > reports[0][$].cycle && open_rise_cycle > reports[1][$].cycle,
+        $sformatf(
+        "ports opened at cycle %0d, before the training at initialization ended", open_rise_cycle));
     for (int pc = 0; pc < NUM_PCS; pc++) begin
       check(reports[pc].size() >= 2 && reports[pc][0].result.load_wdqs, $sformatf(
             "PC%0d: alignment reported before the sweep", pc));
@@ -1228,6 +1358,10 @@ module tb_train #(
     hold_max = 0;
     gap_min = 1 << 30;
     windows = '{0, 0};
+    derr_raw = 0;
+    derr_logged = 0;
+    rfm_grants = 0;
+    open_rise_cycle = -1;
     aborted = '{0, 0};
     completed = '{0, 0};
     abort_run = '{0, 0};
@@ -1240,11 +1374,15 @@ module tb_train #(
     case (scenario)
       "eye_example": scenario_eye_example();
       "groups": scenario_groups(1'b0);
-      "groups_dbi": begin
-        // DBI, DPAR and ECC on, with T2 and T5, which carry the DBI pins, open
-        mr_shadow[0][0] = 8'h33;
-        scenario_groups(1'b1);
+      "dpar": scenario_dpar();
+      "ecc_off": begin
+        // ECC pins are not compared without host ECC
+        ecc_enable = 1'b0;
+        scenario_groups(1'b0);
       end
+      "dbi_refused": scenario_dbi_refused();
+      "raa": scenario_raa();
+      "steps_zero": scenario_steps_zero();
       "wdqs": scenario_wdqs(1'b0);
       "wdqs_noise": scenario_wdqs(1'b1);
       "limits": scenario_limits();
