@@ -65,12 +65,15 @@ Units
    * - ``chw_rdp``
      - per PC
      - read enables at RL, capture, DBI decode and check, DPAR check, RS decode, poison, routing
+   * - ``chw_train``
+     - per channel
+     - WDQS-to-CK alignment, deskew windows and sweeps, pattern compare, PHY code mux
    * - ``chw_csr``
      - one
      - APB4 registers, shadow timing set, error logs, interrupt
 
-Training (``chw_train``) and power states (``chw_pwr``) are specified below but
-not built yet; see the known-issues list in the README.
+Power states (``chw_pwr``) are specified below but not built yet; see the
+known-issues list in the README.
 
 Request flow
 ------------
@@ -245,29 +248,238 @@ exception: MR8 writes requested by a running WDQS-to-CK alignment are served
 ahead of any waiting update. Without it, an update waiting for training and the
 training waiting for its WDQS2CK clear would wait for each other forever.
 
-Initialization releases RESET_n, waits, writes every MR, optionally fills the
-configured capacity with zero lines through the normal write path, and opens
-the channel. The fill exists because a DRAM holds arbitrary bits after
+Initialization releases RESET_n, waits, writes every MR, runs the training
+set to run at initialization, optionally fills the configured capacity with
+zero lines through the normal write path, and opens the channel. The fill exists because a DRAM holds arbitrary bits after
 power-up: about 87% of random 34-symbol words are uncorrectable, so a partial
 write to a never-written line would otherwise answer SLVERR most of the time.
 
-Training (not built yet)
-------------------------
+Training
+--------
 
-WDQS-to-CK alignment, per channel, asks ``chw_recfg`` to set WDQS2CK in MR8,
-runs WDQS free on both PCs, sweeps each PC's WDQS code upward, filters DERR over
-several samples per step and keeps the code at the Early-to-Late edge. WDQS runs
-in whole CK, so the pulse count is even. Only REF, RFM, NOP and MRS may issue
-meanwhile.
+``chw_train``, one per channel, runs the WDQS-to-CK alignment of the channel
+and the deskew sweep of each PC. The two exclude each other: an alignment waits
+until no deskew window is open and holds new windows off until it has reported.
+While an alignment or a window runs, its codes replace the register codes on
+``phy_delay`` of the PCs it trains. At every other time the PHY_WDQS,
+PHY_RD_CODE and PHY_WR_CODE registers drive ``phy_delay``, one cycle after
+they change. A successful run loads its codes into those registers, as
+:doc:`registers` describes, so software must not write the code registers of
+a port while a run of that port is in progress.
 
-Deskew, per PC, finds the eye of each of the groups T0 to T5 for reads and for
-writes separately. Sweeping both codes together would find only the overlap of
-the two eyes, and the centre of the overlap can lie close to an edge of each eye.
-The sweep therefore first finds a passing pair, then sweeps the write code with
-the read code held at its passing value, and then the read code with the write
-code held at its new centre. Each step is one bounded window on the reserved row
-with normal column traffic of that PC held. Eye centres are (first pass + last
-pass) >> 1. A failed sweep keeps the old codes and raises an error.
+WDQS-to-CK alignment
+~~~~~~~~~~~~~~~~~~~~
+
+An alignment starts on TRAIN_CTRL.WDQS_REQ of its channel, or once after
+initialization when WDQS_AT_INIT is set. A request while the channel's
+WDQS_BUSY is set is dropped. WDQS_BUSY rises in the cycle after the request and
+stays set until the cycle of the report. Before it asks for MR8 the alignment
+waits until the channel is initialized, its power state is active and no
+deskew window of either PC is open. A request in power-down or self-refresh
+therefore waits for the exit.
+
+The alignment then asks ``chw_recfg`` to set WDQS2CK, which is MR8 OP3 (HBM3
+operations chapter, WDQS-to-CK alignment training). ``chw_recfg`` treats the
+request like an update: it holds new refresh starts, lets a running tRFC end,
+quiesces both queues, sends PREab to both PCs and writes MR8 with OP3 set and
+the ARFM level unchanged in OP[5:4]. From the grant of that MRS to the grant of
+the MRS that clears WDQS2CK the channel mode is WDQS-to-CK training, in which
+the slot packer issues only REF, RFM, NOPs and MRS. Refresh keeps running.
+Once tMOD has passed, ``chw_recfg`` acknowledges and the sweep starts.
+
+Both PCs sweep together, each with its own code. The code starts at
+WDQS_SWEEP.LOW and rises by STEP while it is at most HIGH. A STEP of 0 counts
+as 1, and the sum is formed with a carry, so a sweep that reaches 255 ends
+there. Each step takes SETTLE + 1 cycles with the new code on the PHY, then
+SAMPLES cycles (0 counts as 1) in which the DERR bits of the PC are counted,
+three per cycle, and one decision cycle. SETTLE must cover the delay from a
+code change to its DERR, which is two cycles of the frame interface plus the
+PHY's own delay. A step reads Early when more than half of the counted bits are
+high (2 x count > 3 x SAMPLES), and Late otherwise.
+
+A PC finds its edge at the first step that reads Late after at least one step
+that read Early, and the trained code is that first Late code. It therefore
+lies at most one STEP above the device's edge. A PC stops at its edge and keeps
+its code on the PHY while the other PC goes on. A PC fails when its first step
+reads Late or when no step in the range reads Late after an Early one. LOW must
+therefore lie on the Early side of the wanted edge and within half a CK of it,
+because the phase detector also shows a Late-to-Early transition half a CK
+away. For example, with LOW 0, STEP 3 and the device's edge between codes 77
+and 78 (codes up to 77 read Early), the PC reads Early up to code 75 and stops
+at 78.
+
+WDQS runs on both PCs (``wdqs_run`` 3'b111) from the first cycle of the first
+step to the decision cycle of the last, in whole cycles of six pulses, so the
+pulse count is even and at least 18. Then WDQS stops and the alignment asks
+``chw_recfg`` to clear WDQS2CK. Every bank has been closed since the set, and
+the device would not take a PREab in this mode, so ``chw_recfg`` only holds
+refresh starts, lets tRFC end and writes MR8 with OP3 clear. After tMOD it acknowledges, the channel
+returns to the normal mode with every queued request intact, and after SETTLE
+more cycles the alignment reports. PHY_WDQS.CODE of each PC that found its edge
+is loaded with its trained code. A PC that failed keeps its code, its
+WDQS_FAIL bit is set and TRAIN_FAIL is logged with KIND 1 and GROUPS 0. The
+WDQS_FAIL bits hold the outcome of the last alignment.
+
+Deskew windows
+~~~~~~~~~~~~~~
+
+A deskew sweep of a PC is a series of steps, each measured in one window on the
+reserved row. A window opens when the sweep has a step to run and every one of
+these holds:
+
+* the PC's last window was released at least DESKEW_GAP cycles ago (release to
+  the next hold),
+* the power state is active, the channel mode is normal and no reconfiguration
+  (initialization, update or ARFM change) is running (``recfg_train_block``
+  low),
+* refresh has no urgent work on the PC, which means no urgent candidate and no
+  bank held for refresh,
+* no alignment of the channel is pending or running.
+
+A window first raises ``train_txq_hold`` for the PC. The hold stops the PC's
+queue from picking, like a reconfiguration quiesce, and also keeps the queue's
+row commands off the command bus, so the queue can neither close nor reopen
+bank 0 during the window. The other PC's traffic continues. Two cycles later
+the window waits until the queue's issue window is empty and the PC's write and
+read data paths are idle, so the last host burst of the PC has left the pins.
+Only then are the sweep codes of the step put on the PHY. The window sends
+PREpb to bank 0 (SID 0, BA 0) if it is open, ACT to bank 0 with MAP_TRAIN.ROW,
+WR to column 0 with pattern A, WR to column 1 with pattern B, RD of column 0 and
+RD of column 1, all at the earliest cycles the slot packer allows. The ACT waits
+while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. When the compare
+results of both reads are in, the window sends PREpb to bank 0 and releases the
+hold, and the register codes return to the PHY in the next cycle.
+``train_recfg_active`` is high while a window is open, so an update or ARFM
+change waits for it.
+
+A window never lasts longer than DESKEW_LENGTH cycles from the first cycle of
+the hold to the first cycle without it. Until its last RD is granted, a window
+compares, in CK, the time since the hold rose (three per cycle) plus a close-out
+reserve with DESKEW_LENGTH x 3. The reserve covers the longest way out of a
+window that stops at that moment::
+
+    reserve = max(RL + 54, WL + ceil(tWR) + 12, ceil(tRAS) + 12) + 30   (CK)
+
+with tWR and tRAS rounded up from halves to whole CK. When the sum reaches the
+limit, the window is aborted: it issues no further command, waits for the
+reads it has already issued, sends PREpb if it opened the row and releases the
+hold. The step is repeated in the next window. Four aborted windows in a row
+abandon the sweep. At RL 16 and WL 8 the reserve is 100 CK and a whole window
+with an idle queue takes about 40 cycles, so DESKEW_LENGTH should be at least
+about 60 cycles there. The reset value of 256 leaves ample room.
+
+Pattern A puts (u + p) & 1 on pin p in UI u, where pins 0 to 31 are DQ0 to
+DQ31 and pins 32 and 33 are ECC0 and ECC1. Pattern B is its inverse. Every pin
+toggles in every UI. A training write carries the pattern's ECC bits on the
+ECC pins when host ECC is on and drives them low otherwise, and DPAR follows
+MR0. Training reads are decoded without ECC correction, and ``chw_rdp``
+returns their data and ECC bits on ``rdp_train_data`` and ``rdp_train_ecc``.
+No read event (ECC, DPAR, DBI, SEV) of a training read is logged, and no DERR
+of a frame sent on sweep codes is logged either (the mask runs from three
+cycles after the codes are applied to three cycles after the release).
+
+A group passes a window when every bit of its DQ pins, and with host ECC on
+every bit of its ECC pins, matches the pattern in both bursts. The groups follow
+Tables 38 and 39 of the HBM3 operations chapter, which give the same DQ and ECC
+pins for reads and writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - DQ pins of the PC
+     - ECC pins
+   * - T0
+     - DQ0-2, DQ8-10
+     - ECC0, ECC1
+   * - T1
+     - DQ3-4, DQ11-12
+     -
+   * - T2
+     - DQ5-7, DQ13-15
+     -
+   * - T3
+     - DQ16-18, DQ24-26
+     -
+   * - T4
+     - DQ19-20, DQ27-28
+     -
+   * - T5
+     - DQ21-23, DQ29-31
+     -
+
+DBI, DPAR, SEV, RD and RDQS pins are not compared. They share their group's
+clock path and take its codes.
+
+Deskew sweep
+~~~~~~~~~~~~
+
+A sweep starts on TRAIN_CTRL.DESKEW_REQ of its port, once after initialization
+when DESKEW_AT_INIT is set (after the alignment when WDQS_AT_INIT is set too),
+and periodically DESKEW_INTERVAL cycles after the end of the PC's previous
+sweep, or after reset if no sweep has run. The interval counts only while
+DESKEW_INTERVAL is not zero and the sweep could run. A request while the PC's
+DESKEW_BUSY is set is dropped. DESKEW_BUSY is set from the request until the
+cycle of the last report, and from initialization while a sweep at
+initialization waits for the alignment.
+
+A sweep needs MAP_TRAIN.EN of its port, and read and write DBI off (MR0 OP0 and
+OP1 clear). With DBI on, a failing DBI pin inverts its whole byte, so the
+groups of a byte cannot be told apart, and DBIac turns the toggling pattern
+into static levels. Without either condition a request fails at once: no
+window opens, TRAIN_FAIL is logged with KIND 2 and GROUPS 0, no code is loaded
+and DESKEW_FAIL is set. Periodic sweeps do not start then.
+
+The sweep uses DESKEW_SWEEP.LOW, HIGH, STEP and COARSE, where a STEP or COARSE
+of 0 counts as 1 and sums carry past 255 as for the alignment.
+
+1. The codes in the registers at the start are tried in one window. If every
+   group passes, each group's passing pair is its current write and read code.
+2. Otherwise a coarse grid gives every group the same codes: the write code w
+   runs from LOW by COARSE while at most HIGH (outer loop), the read code r
+   likewise (inner loop). Each group keeps the first (w, r) at which it passes.
+   The grid stops as soon as every group has a pair.
+3. The write sweep gives every group the write code c, from LOW by STEP while
+   at most HIGH, with each group's read code held at its pair. A group's write
+   centre is (first passing c + last passing c) >> 1.
+4. The read sweep gives every group the read code c over the same range, with
+   the write code of each group at its new centre. The read centre follows in
+   the same way.
+
+If LOW is above HIGH, the sweep ends after step 1 with every group failed.
+A group fails the write sweep when it has no pair or never passes step 3, and
+it fails the read sweep when it never passes step 4. When the sweep ends, one
+report loads every write code and every read code of the port. A group that
+passed both sweeps gets its two centres. A failed group gets the codes the
+registers hold in that cycle, so it keeps them. The same report logs TRAIN_FAIL
+with KIND 2 and the groups that failed the write sweep, or, if there are none,
+with KIND 3 and the groups that failed the read sweep. When both kinds failed,
+a second report with KIND 3 follows in the next cycle. A sweep abandoned after
+four aborted windows in a row loads nothing and logs TRAIN_FAIL with GROUPS
+0x3F and KIND 3 if it was in the read sweep, KIND 2 otherwise. DESKEW_FAIL
+holds the outcome of the last sweep and is set when any group failed.
+
+For example, take write eyes of 10 to 30 and read eyes of 24 to 50 on every
+group, codes 0/0 in the registers, LOW 0, HIGH 255, STEP 1 and COARSE 16. Step
+1 fails. The grid tries (0, 0) to (0, 240) and (16, 0) and (16, 16) without a
+pass and stops at (16, 32). The write sweep passes from 10 to 30, so the write
+centre is 20, and the read sweep at write code 20 passes from 24 to 50, so the
+read centre is 37. The sweep takes 1 + 19 + 256 + 256 = 532 windows.
+
+Training at initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When WDQS_AT_INIT or DESKEW_AT_INIT is set, ``chw_recfg`` commits the timing
+set after the initial MRS writes and then waits with the ports closed until the
+alignment and the sweeps started at initialization have reported. Only then do
+the fill (when enabled) and the opening of the ports follow, and INIT_DONE
+rises. No host burst therefore goes out on untrained codes. The channel is in
+the normal mode and refresh runs during this time.
+
+A reset of the controller ends every run at once. In the first cycle after it
+no hold, candidate or MR8 request is raised and the PHY carries the register
+codes, which reset to zero. A request in the first cycle after the reset is
+accepted and waits for the initialization.
 
 Power states (not built yet)
 ----------------------------
