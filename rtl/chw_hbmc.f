@@ -10,4 +10,5 @@
 -F pwr/files.f
 -F cfg/files_csr.f
 -F cfg/files_recfg.f
+-F train/files.f
 -F top/files.f

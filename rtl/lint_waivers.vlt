@@ -11,13 +11,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr.sv" -match "*'pprot'*"
 // failure fields go to the error log
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr_port.sv" -match "*'train_result'*"
 
-// Training is not built yet, so its grants, read results, settings and the
-// power state meant for it have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_train_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'rdp_train_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pwr_train_state'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_train*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'recfg_train_*'*"
+// Training compares the pattern itself and needs no error flag of its reads
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'rdp_train_error'*"
 
 // The synchronizer's last stage is the design's asynchronous reset, which is
 // its purpose

@@ -4,7 +4,9 @@
 // quiesces the queues, precharges both PCs, writes the MRs back to back and
 // commits the timing set in one cycle once tMOD has passed. MR8 requests of a
 // running training go ahead of a waiting update, because that update in turn
-// waits for the training to end.
+// waits for the training to end. Training at initialization runs between the
+// first commit and the opening of the ports, so no host burst goes out on
+// untrained codes.
 module chw_recfg_lane
   import chw_pkg::*;
   import chw_recfg_pkg::*;
@@ -62,6 +64,8 @@ module chw_recfg_lane
     output logic train_mr8_ack,
     output logic train_block,
     input  logic train_active,
+    input  logic train_init_hold,
+    output logic train_init_done,
 
     // Ports and device
     output logic fill_req[2],
@@ -113,13 +117,14 @@ module chw_recfg_lane
 
   assign level_for_op = (op_q == OP_ARFM) ? arfm_level_target : arfm_level_active;
   assign wdqs2ck_for_op = ((op_q == OP_TRAIN_SET) || (op_q == OP_TRAIN_CLEAR)) ?
-      train_value_q : active_mr_q[MR8][0];
+      train_value_q : active_mr_q[MR8][MR8_WDQS2CK];
 
   // MR8 carries the ARFM level and WDQS2CK, which only this unit changes, so
   // the shadow's copy of those bits is ignored.
   always_comb begin
     mr_target = mr_shadow;
-    mr_target[MR8] = {mr_shadow[MR8][7:6], level_for_op, mr_shadow[MR8][3:1], wdqs2ck_for_op};
+    mr_target[MR8][MR8_ARFM_LOW+:2] = level_for_op;
+    mr_target[MR8][MR8_WDQS2CK] = wdqs2ck_for_op;
   end
 
   for (genvar mr = 0; mr < NUM_MRS; mr++) begin : g_changed
@@ -208,7 +213,7 @@ module chw_recfg_lane
         if (mod_done && dp_idle) begin
           unique case (op_q)
             OP_INIT: begin
-              state_next   = LANE_FILL;
+              state_next   = LANE_NORMAL;
               start_commit = 1'b1;
             end
             OP_UPDATE: begin
@@ -231,6 +236,8 @@ module chw_recfg_lane
           state_next = LANE_HOLD;
           op_next = train_wdqs2ck ? OP_TRAIN_SET : OP_TRAIN_CLEAR;
           train_value_next = train_wdqs2ck;
+        end else if (state_q == LANE_NORMAL && !ports_open_q) begin
+          if (!train_init_hold) state_next = LANE_FILL;
         end else if (state_q == LANE_NORMAL && arfm_start) begin
           state_next = LANE_BLOCK;
           op_next = OP_ARFM;
@@ -245,7 +252,8 @@ module chw_recfg_lane
           state_next = LANE_HOLD;
           op_next = train_wdqs2ck ? OP_TRAIN_SET : OP_TRAIN_CLEAR;
           train_value_next = train_wdqs2ck;
-        end else if (block_settled_q && !train_active && !active_mr_q[MR8][0] && mod_done) begin
+        end else if (block_settled_q && !train_active && !active_mr_q[MR8][MR8_WDQS2CK] && mod_done)
+        begin
           state_next = (op_q == OP_ARFM) ? LANE_QUIESCE : LANE_HOLD;
         end
       end
@@ -261,8 +269,17 @@ module chw_recfg_lane
         end
       end
 
+      // Leaving WDQS-to-CK mode needs no PREab: every bank is closed since
+      // the set, and the device would not take a PREab in that mode
       LANE_QUIESCE: begin
-        if (settle_q == '0 && txq_idle && !chan_busy) state_next = LANE_PREAB;
+        if (settle_q == '0 && txq_idle && !chan_busy) begin
+          if (op_q == OP_TRAIN_CLEAR) begin
+            state_next = LANE_MRS;
+            mrs_mask_next = NUM_MRS'(1) << MR8;
+          end else begin
+            state_next = LANE_PREAB;
+          end
+        end
       end
 
       LANE_PREAB: begin
@@ -437,9 +454,15 @@ module chw_recfg_lane
   assign timing = timing_q;
   assign dp = dp_q;
   // The initial MRS sequence runs quiesced: the DRAM is out of reset, but the
-  // queues may not issue until the first commit
-  assign mode = (state_q inside {LANE_RESET, LANE_POWER_UP}) ? MODE_RESET :
-      ((!initialized_q || quiesced_q) ? MODE_QUIESCED : MODE_NORMAL);
+  // queues may not issue until the first commit. WDQS-to-CK mode follows the
+  // MR file, from the grant of the MRS that sets WDQS2CK to the grant of the
+  // one that clears it.
+  always_comb begin
+    if (state_q inside {LANE_RESET, LANE_POWER_UP}) mode = MODE_RESET;
+    else if (active_mr_q[MR8][MR8_WDQS2CK]) mode = MODE_WDQS_TRAIN;
+    else if (!initialized_q || quiesced_q) mode = MODE_QUIESCED;
+    else mode = MODE_NORMAL;
+  end
   assign txq_quiesce = !initialized_q || quiesce_q;
   assign refresh_enable = initialized_q;
   assign refresh_hold = hold_state;
@@ -450,6 +473,7 @@ module chw_recfg_lane
   assign dbi_reset = dbi_reset_q;
   assign train_mr8_ack = ack_q;
   assign train_block = !initialized_q || (run_ops_block && (state_q != LANE_NORMAL));
+  assign train_init_done = initialized_q;
   assign fill_req[0] = (state_q == LANE_FILL) && fill_enable;
   assign fill_req[1] = (state_q == LANE_FILL) && fill_enable;
   assign axi_open[0] = ports_open_q;

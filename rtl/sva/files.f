@@ -16,3 +16,4 @@ chw_rdp_checker.sv
 chw_txq_checker.sv
 chw_pwr_checker.sv
 chw_pwr_channel_checker.sv
+chw_train_checker.sv

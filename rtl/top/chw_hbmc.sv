@@ -96,13 +96,13 @@ module chw_hbmc
   logic                         recfg_axi_open          [NUM_PORTS];
   logic                         dram_reset_n            [NUM_CHANNELS];
 
-  // Training is not built yet: its settings are held in registers only, and
-  // no MR8 request or training window is raised
+  // Training
   train_cfg_t                   csr_train;
   logic         [NUM_CHANNELS-1:0] csr_train_wdqs_req;
   logic         [NUM_PORTS-1:0] csr_train_deskew_req;
   train_status_t                train_csr_status        [NUM_CHANNELS];
   train_result_t                train_csr_result        [NUM_PORTS];
+  train_result_t                channel_train_result    [NUM_CHANNELS][2];
   logic                         recfg_csr_fill_done;
   logic                         recfg_refresh_enable    [NUM_CHANNELS];
   logic                         train_recfg_mr8_req     [NUM_CHANNELS];
@@ -110,6 +110,9 @@ module chw_hbmc
   logic                         train_recfg_active      [NUM_CHANNELS];
   logic                         recfg_train_mr8_ack     [NUM_CHANNELS];
   logic                         recfg_train_block       [NUM_CHANNELS];
+  logic                         train_recfg_init_hold   [NUM_CHANNELS];
+  logic                         recfg_train_init_done   [NUM_CHANNELS];
+  logic         [CK_PER_CYCLE-1:0] channel_csr_derr     [NUM_CHANNELS][2];
 
   // Power states
   pwr_cfg_t                     csr_pwr;
@@ -131,6 +134,7 @@ module chw_hbmc
   logic                         channel_decerr          [NUM_CHANNELS][2];
   phy_wr_t                      channel_phy_wr          [NUM_CHANNELS][2];
   logic         [UI_PER_CYCLE-1:0] channel_phy_rd_en    [NUM_CHANNELS][2];
+  phy_delay_t                   channel_phy_delay       [NUM_CHANNELS][2];
 
   chw_reset_sync u_reset_sync (
       .clk      (clk),
@@ -183,23 +187,18 @@ module chw_hbmc
       .rdp_csr_events        (rdp_csr_events),
       .axi_csr_decerr        (axi_csr_decerr),
       .phy_aerr              (phy_aerr),
-      .phy_derr              (channel_derr),
+      .phy_derr              (channel_csr_derr),
       .refresh_csr_debt_alarm(refresh_csr_debt_alarm),
       .irq                   (irq)
   );
 
-  // Training unit not wired yet
-  assign train_csr_status = '{default: train_status_t'(0)};
-  assign train_csr_result = '{default: train_result_t'(0)};
   always_comb begin
     recfg_csr_fill_done = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       recfg_csr_fill_done &= axi_recfg_fill_done[port];
     end
   end
-  assign train_recfg_mr8_req = '{default: 1'b0};
-  assign train_recfg_wdqs2ck = '{default: 1'b0};
-  assign train_recfg_active = '{default: 1'b0};
+
 
   chw_recfg #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -239,6 +238,8 @@ module chw_hbmc
       .recfg_train_mr8_ack   (recfg_train_mr8_ack),
       .recfg_train_block     (recfg_train_block),
       .train_recfg_active    (train_recfg_active),
+      .train_recfg_init_hold (train_recfg_init_hold),
+      .recfg_train_init_done (recfg_train_init_done),
       .recfg_dbi_reset       (recfg_dbi_reset),
       .recfg_axi_fill_req    (recfg_axi_fill_req),
       .axi_recfg_fill_done   (axi_recfg_fill_done),
@@ -297,6 +298,19 @@ module chw_hbmc
         .axi_recfg_fill_done   (channel_fill_done[ch]),
         .recfg_axi_open        ('{recfg_axi_open[P0], recfg_axi_open[P1]}),
         .dram_reset_n          (dram_reset_n[ch]),
+        .csr_train             (csr_train),
+        .csr_train_wdqs_req    (csr_train_wdqs_req[ch]),
+        .csr_train_deskew_req  (csr_train_deskew_req[P1:P0]),
+        .csr_delay             (csr_delay[ch]),
+        .recfg_train_init_done (recfg_train_init_done[ch]),
+        .train_recfg_mr8_req   (train_recfg_mr8_req[ch]),
+        .train_recfg_wdqs2ck   (train_recfg_wdqs2ck[ch]),
+        .train_recfg_active    (train_recfg_active[ch]),
+        .recfg_train_mr8_ack   (recfg_train_mr8_ack[ch]),
+        .recfg_train_block     (recfg_train_block[ch]),
+        .train_recfg_init_hold (train_recfg_init_hold[ch]),
+        .train_csr_status      (train_csr_status[ch]),
+        .train_csr_result      (channel_train_result[ch]),
         .recfg_init_done       (recfg_csr_init_done),
         .recfg_busy            (recfg_channel_busy[ch]),
         .csr_pwr_sr_enter      (csr_pwr_sr_enter[ch]),
@@ -308,8 +322,12 @@ module chw_hbmc
         .phy_cmd               (phy_cmd[ch]),
         .phy_wr                (channel_phy_wr[ch]),
         .phy_rd_en             (channel_phy_rd_en[ch]),
-        .phy_rd                ('{phy_rd[P0], phy_rd[P1]})
+        .phy_rd                ('{phy_rd[P0], phy_rd[P1]}),
+        .phy_derr              (channel_derr[ch]),
+        .phy_delay             (channel_phy_delay[ch]),
+        .train_csr_derr        (channel_csr_derr[ch])
     );
+
 
     // Per-PC outputs back to port order
     for (genvar pc = 0; pc < 2; pc++) begin : g_port
@@ -320,7 +338,8 @@ module chw_hbmc
       assign axi_csr_decerr[P0+pc] = channel_decerr[ch][pc];
       assign phy_wr[P0+pc] = channel_phy_wr[ch][pc];
       assign phy_rd_en[P0+pc] = channel_phy_rd_en[ch][pc];
-      assign phy_delay[P0+pc] = csr_delay[ch][pc];
+      assign phy_delay[P0+pc] = channel_phy_delay[ch][pc];
+      assign train_csr_result[P0+pc] = channel_train_result[ch][pc];
       assign channel_derr[ch][pc] = phy_derr[P0+pc];
     end
 

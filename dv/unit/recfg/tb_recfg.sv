@@ -55,6 +55,8 @@ module tb_recfg
   logic recfg_train_mr8_ack[NUM_CHANNELS];
   logic recfg_train_block[NUM_CHANNELS];
   logic train_recfg_active[NUM_CHANNELS];
+  logic train_recfg_init_hold[NUM_CHANNELS];
+  logic recfg_train_init_done[NUM_CHANNELS];
   logic recfg_axi_fill_req[NUM_PORTS];
   logic axi_recfg_fill_done[NUM_PORTS];
   logic recfg_axi_open[NUM_PORTS];
@@ -99,6 +101,8 @@ module tb_recfg
       .recfg_train_mr8_ack   (recfg_train_mr8_ack),
       .recfg_train_block     (recfg_train_block),
       .train_recfg_active    (train_recfg_active),
+      .train_recfg_init_hold (train_recfg_init_hold),
+      .recfg_train_init_done (recfg_train_init_done),
       .recfg_axi_fill_req    (recfg_axi_fill_req),
       .axi_recfg_fill_done   (axi_recfg_fill_done),
       .recfg_axi_open        (recfg_axi_open),
@@ -168,6 +172,12 @@ module tb_recfg
     return t;
   endfunction
 
+  // MR8 with the ARFM level in OP[5:4] and WDQS2CK in OP3 (HBM3 operations
+  // chapter, WDQS-to-CK alignment training)
+  function automatic int mr8_value(logic [7:0] shadow, logic [1:0] level, logic wdqs2ck);
+    return int'({shadow[7:6], level, wdqs2ck, shadow[2:0]});
+  endfunction
+
   function automatic dp_cfg_t expected_dp(logic [7:0] mr0, logic ecc);
     dp_cfg_t d;
     d.rd_dbi = mr0[0];
@@ -229,7 +239,11 @@ module tb_recfg
       end
       if (recfg_pack_mrs_cand[ch].valid) begin
         check(dram_reset_n[ch], "MRS with RESET_n low");
-        check(recfg_mode[ch] == MODE_QUIESCED, "MRS offered outside the quiesced mode");
+        // Only the MR8 write that ends WDQS-to-CK mode is offered inside it
+        check(
+            recfg_mode[ch] == MODE_QUIESCED || (recfg_mode[ch] == MODE_WDQS_TRAIN &&
+              recfg_pack_mrs_cand[ch].req.mr_addr == 5'd8 && !recfg_pack_mrs_cand[ch].req.mr_op[3]),
+            "MRS offered outside the quiesced mode");
         check(!recfg_pack_row_cand[ch][0].valid && !recfg_pack_row_cand[ch][1].valid,
               "MRS presented beside a PREab");
       end
@@ -288,12 +302,29 @@ module tb_recfg
   // ---------------------------------------------------------------------------
   // Sequences
 
-  task automatic init_channels();
+  // Training at initialization may hold channel 0 between its first commit
+  // and the opening of its ports
+  task automatic init_channels(bit hold_for_training = 1'b0);
     int n = 0;
+    if (hold_for_training) train_recfg_init_hold[0] = 1'b1;
     csr_init_req   = 1'b1;
     init_req_cycle = cycle;
     step();
     csr_init_req = 1'b0;
+    if (hold_for_training) begin
+      while (!recfg_train_init_done[0] && n < 5000) begin
+        step();
+        n++;
+      end
+      repeat (50) begin
+        check(
+            recfg_train_init_done[0] && !recfg_axi_open[0] && !recfg_axi_open[1] &&
+                  !recfg_csr_init_done && recfg_mode[0] == MODE_NORMAL && !recfg_train_block[0],
+            "channel initialized, trainable and closed while training holds it");
+        step();
+      end
+      train_recfg_init_hold[0] = 1'b0;
+    end
     while (!recfg_csr_init_done && n < 5000) begin
       step();
       n++;
@@ -344,10 +375,8 @@ module tb_recfg
       ops   = {};
       for (int mr = 0; mr < 16; mr++) begin
         addrs.push_back(mr);
-        ops.push_back(
-            (mr == 8) ? int'({csr_mr_shadow[ch][8][7:6], csr_arfm_level,
-                                        csr_mr_shadow[ch][8][3:1], 1'b0}) :
-                                  int'(csr_mr_shadow[ch][mr]));
+        ops.push_back((mr == 8) ? mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b0
+                      ) : int'(csr_mr_shadow[ch][mr]));
       end
       check_mrs(ch, 0, addrs, ops, "init");
       check(
@@ -450,7 +479,7 @@ module tb_recfg
       int addrs[$];
       int ops  [$];
       addrs = '{8};
-      ops   = '{int'({csr_mr_shadow[c][8][7:6], 2'd2, csr_mr_shadow[c][8][3:1], 1'b0})};
+      ops   = '{mr8_value(csr_mr_shadow[c][8], 2'd2, 1'b0)};
       check_mrs(c, first[c], addrs, ops, "ARFM");
       if (mrs_log[c].size() > first[c]) begin
         check(mrs_log[c][first[c]].cycle > last_drain_done, "MR8 after the drain of every channel");
@@ -468,7 +497,7 @@ module tb_recfg
     int addrs[$];
     int ops[$];
     longint clear_cycle;
-    init_channels();
+    init_channels(1'b1);
     traffic[ch] = 1;
     run(20);
     first = mrs_log[ch].size();
@@ -488,6 +517,7 @@ module tb_recfg
     while (ack_count[ch] == 0 && cycle < 100000) step();
     train_recfg_mr8_req[ch] = 1'b0;
     run(200);
+    check(recfg_mode[ch] == MODE_WDQS_TRAIN, "WDQS-to-CK mode after the WDQS2CK set");
 
     // WDQS2CK clear, then training ends
     train_recfg_wdqs2ck[ch] = 1'b0;
@@ -502,8 +532,8 @@ module tb_recfg
 
     addrs = '{8, 8, 2};
     ops = '{
-        int'({csr_mr_shadow[ch][8][7:6], csr_arfm_level, csr_mr_shadow[ch][8][3:1], 1'b1}),
-        int'({csr_mr_shadow[ch][8][7:6], csr_arfm_level, csr_mr_shadow[ch][8][3:1], 1'b0}),
+        mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b1),
+        mr8_value(csr_mr_shadow[ch][8], csr_arfm_level, 1'b0),
         8'd17
     };
     check(mrs_log[ch].size() - first == 3, "set, clear and update MRS written");
@@ -637,6 +667,7 @@ module tb_recfg
       train_recfg_mr8_req[ch] = 1'b0;
       train_recfg_wdqs2ck[ch] = 1'b0;
       train_recfg_active[ch] = 1'b0;
+      train_recfg_init_hold[ch] = 1'b0;
       txq_recfg_idle[ch] = 1'b1;
       refresh_recfg_idle[ch] = 1'b1;
       refresh_recfg_raa_zero[ch] = 1'b1;
