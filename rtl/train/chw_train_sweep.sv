@@ -44,14 +44,27 @@ module chw_train_sweep
 
   typedef logic [CODE_SUM_BITS-1:0] code_sum_t;
 
-  // Steps of zero would never end a sweep, so they count as one
+  // Settings for the step arithmetic, registered to keep the register
+  // block's wires off it. Steps of zero would never end a sweep, so they
+  // count as one.
+  logic [DELAY_CODE_BITS-1:0] high_q;
   logic [DELAY_CODE_BITS-1:0] step_size;
   logic [DELAY_CODE_BITS-1:0] coarse_size;
   logic range_empty;
 
-  assign step_size   = (step == '0) ? DELAY_CODE_BITS'(1) : step;
-  assign coarse_size = (coarse == '0) ? DELAY_CODE_BITS'(1) : coarse;
-  assign range_empty = low > high;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_q <= '0;
+      step_size <= DELAY_CODE_BITS'(1);
+      coarse_size <= DELAY_CODE_BITS'(1);
+      range_empty <= 1'b0;
+    end else begin
+      high_q <= high;
+      step_size <= (step == '0) ? DELAY_CODE_BITS'(1) : step;
+      coarse_size <= (coarse == '0) ? DELAY_CODE_BITS'(1) : coarse;
+      range_empty <= low > high;
+    end
+  end
 
   // State
   sweep_phase_e phase_q;
@@ -111,9 +124,9 @@ module chw_train_sweep
   assign code_next  = code_sum_t'(code_q) + code_sum_t'(step_size);
   assign inner_next = code_sum_t'(inner_q) + code_sum_t'(coarse_size);
   assign outer_next = code_sum_t'(outer_q) + code_sum_t'(coarse_size);
-  assign code_last  = code_next > code_sum_t'(high);
-  assign inner_last = inner_next > code_sum_t'(high);
-  assign outer_last = outer_next > code_sum_t'(high);
+  assign code_last  = code_next > code_sum_t'(high_q);
+  assign inner_last = inner_next > code_sum_t'(high_q);
+  assign outer_last = outer_next > code_sum_t'(high_q);
 
   // Pass bookkeeping of the write and read sweeps
   group_mask_t counted;

@@ -57,31 +57,35 @@ module chw_train_window
 
   typedef logic [ELAPSED_BITS-1:0] ck_t;
 
-  // Close-out budget and length in CK
-  ck_t read_close;
-  ck_t write_close;
-  ck_t ras_close;
+  // Close-out budget and length in CK, in two registered stages from the
+  // settings
+  ck_t read_close_q;
+  ck_t write_close_q;
+  ck_t ras_close_q;
   ck_t reserve_d;
   ck_t reserve_q;
   ck_t length_ck_q;
 
   always_comb begin
-    read_close = ck_t'(cfg_timing.rl) + ck_t'(READ_RETURN_CK);
-    write_close = ck_t'(cfg_timing.wl) + ((ck_t'(cfg_timing.wr_h) + ck_t'(1)) >> 1)
-        + ck_t'(WRITE_RETURN_CK);
-    ras_close = ((ck_t'(cfg_timing.ras_h) + ck_t'(1)) >> 1) + ck_t'(WRITE_RETURN_CK);
-    reserve_d = read_close;
-    if (write_close > reserve_d) reserve_d = write_close;
-    if (ras_close > reserve_d) reserve_d = ras_close;
+    reserve_d = read_close_q;
+    if (write_close_q > reserve_d) reserve_d = write_close_q;
+    if (ras_close_q > reserve_d) reserve_d = ras_close_q;
     reserve_d = reserve_d + ck_t'(CLOSE_MARGIN_CK);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserve_q   <= '0;
-      length_ck_q <= '0;
+      read_close_q  <= '0;
+      write_close_q <= '0;
+      ras_close_q   <= '0;
+      reserve_q     <= '0;
+      length_ck_q   <= '0;
     end else begin
-      reserve_q   <= reserve_d;
+      read_close_q <= ck_t'(cfg_timing.rl) + ck_t'(READ_RETURN_CK);
+      write_close_q <= ck_t'(cfg_timing.wl) + ((ck_t'(cfg_timing.wr_h) + ck_t'(1)) >> 1)
+          + ck_t'(WRITE_RETURN_CK);
+      ras_close_q <= ((ck_t'(cfg_timing.ras_h) + ck_t'(1)) >> 1) + ck_t'(WRITE_RETURN_CK);
+      reserve_q <= reserve_d;
       length_ck_q <= ck_t'(length) + (ck_t'(length) << 1);
     end
   end
