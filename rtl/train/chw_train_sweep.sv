@@ -102,7 +102,7 @@ module chw_train_sweep
   assign second_report = !(abandoned_q || disabled_q) && (write_fail != '0) && (read_fail != '0);
 
   // Starts
-  logic periodic_due;
+  logic periodic_due_q;
   logic start;
 
   logic runnable;
@@ -110,8 +110,7 @@ module chw_train_sweep
   // With DBI a failing DBI pin inverts its whole byte, so the groups of a
   // byte cannot be told apart
   assign runnable = row_enable && !dbi_enable;
-  assign periodic_due = (interval != '0) && runnable && (interval_count_q >= interval);
-  assign start = (phase_q == SWEEP_IDLE) && (start_request || periodic_due);
+  assign start = (phase_q == SWEEP_IDLE) && (start_request || periodic_due_q);
 
   // Step arithmetic
   code_sum_t code_next;
@@ -260,6 +259,7 @@ module chw_train_sweep
       report_second_q <= 1'b0;
       fail_status_q <= 1'b0;
       interval_count_q <= '0;
+      periodic_due_q <= 1'b0;
       result_q <= '0;
     end else begin
       phase_q  <= phase_next;
@@ -335,6 +335,10 @@ module chw_train_sweep
         report_second_q <= 1'b1;
         fail_status_q   <= disabled_q || abandoned_q || (rd_ok_q != '1);
       end
+      // The interval compare is registered, so a periodic sweep starts in the
+      // cycle after the count reaches DESKEW_INTERVAL
+      periodic_due_q <= (phase_q == SWEEP_IDLE) && !start && (interval != '0) && runnable &&
+          (interval_count_q >= interval);
       if (phase_q != SWEEP_IDLE || interval == '0 || !runnable) interval_count_q <= '0;
       else if (interval_count_q != '1) interval_count_q <= interval_count_q + 1'b1;
     end

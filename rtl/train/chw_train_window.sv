@@ -281,9 +281,10 @@ module chw_train_window
     end
   end
 
-  // Step report at the release
-  assign step_done = (state_q != WIN_IDLE) && (state_next == WIN_IDLE);
-  assign step_aborted = aborted_q || abort_now;
+  // Step report in the cycle after the release, to keep the grants off the
+  // sweep's arithmetic
+  assign step_done = released_q;
+  assign step_aborted = aborted_q;
   assign step_pass = ~fail_q;
 
   assign txq_hold = hold_q;
