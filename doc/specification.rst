@@ -417,8 +417,10 @@ Deskew sweep
 A sweep starts on TRAIN_CTRL.DESKEW_REQ of its port, once after initialization
 when DESKEW_AT_INIT is set (after the alignment when WDQS_AT_INIT is set too),
 and periodically DESKEW_INTERVAL cycles after the end of the PC's previous
-sweep, or after reset if no sweep has run. The interval counts only while
-DESKEW_INTERVAL is not zero and the sweep could run. A request while the PC's
+sweep, or after reset if no sweep has run. Between a sweep and the periodic
+sweep that follows it DESKEW_BUSY is low for exactly DESKEW_INTERVAL + 1
+cycles. The interval counts only while DESKEW_INTERVAL is not zero and the
+sweep could run. A request while the PC's
 DESKEW_BUSY is set is dropped. DESKEW_BUSY is set from the request until the
 cycle of the last report, and from initialization while a sweep at
 initialization waits for the alignment.

@@ -1253,6 +1253,11 @@ module tb_train #(
     for (int sweep = 0; sweep < 2; sweep++) begin
       while (!train_csr_status.deskew_busy[0] && cycle - end_cycle < 10_000) step();
       start_cycle = cycle;
+      $display("periodic sweep: DESKEW_BUSY low for %0d cycles", start_cycle - end_cycle);
+      if (sweep > 0) begin
+        check(start_cycle - end_cycle == 3001,
+              "periodic sweep not INTERVAL + 1 cycles after the last");
+      end
       check(start_cycle - end_cycle >= 3000 && start_cycle - end_cycle <= 3005, $sformatf(
             "periodic sweep %0d cycles after the previous one", start_cycle - end_cycle));
       while (train_csr_status.deskew_busy[0]) step();
