@@ -350,7 +350,13 @@ while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. When the compare
 results of both reads are in, the window sends PREpb to bank 0 and releases the
 hold, and the register codes return to the PHY in the next cycle.
 ``train_recfg_active`` is high while a window is open, so an update or ARFM
-change waits for it.
+change waits for it. ``train_pwr_pending`` is high while an alignment is
+requested or running, while a window is open and while a sweep has a step
+whose gap has passed. Power-down can therefore be entered in the gap between
+two windows, and the next window wakes the channel. Refresh that is not urgent
+may still issue during a window, and a REF granted before the window's ACT
+delays it by tRFC. The longest windows of the testbench (about 160 cycles at
+RL 16) are of this kind.
 
 A window never lasts longer than DESKEW_LENGTH cycles from the first cycle of
 the hold to the first cycle without it. Until its last RD is granted, a window
