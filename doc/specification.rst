@@ -290,11 +290,12 @@ Once tMOD has passed, ``chw_recfg`` acknowledges and the sweep starts.
 Both PCs sweep together, each with its own code. The code starts at
 WDQS_SWEEP.LOW and rises by STEP while it is at most HIGH. A STEP of 0 counts
 as 1, and the sum is formed with a carry, so a sweep that reaches 255 ends
-there. Each step takes SETTLE + 1 cycles with the new code on the PHY, then
-SAMPLES cycles (0 counts as 1) in which the DERR bits of the PC are counted,
-three per cycle, and one decision cycle. SETTLE must cover the delay from a
-code change to its DERR, which is two cycles of the frame interface plus the
-PHY's own delay. A step reads Early when more than half of the counted bits are
+there. A step takes SETTLE + 1 cycles to settle, SAMPLES cycles (0 counts as
+1) in which the DERR bits of the PC are counted, three per cycle, and one
+decision cycle. Its code is on ``phy_delay`` from the second settle cycle, and
+DERR is registered on entry, so the first counted bits belong to the frame
+SETTLE - 2 cycles after the code change. SETTLE must therefore be at least 3
+plus the PHY's own delay between a code and its DERR (the reset value is 8). A step reads Early when more than half of the counted bits are
 high (2 x count > 3 x SAMPLES), and Late otherwise.
 
 A PC finds its edge at the first step that reads Late after at least one step
