@@ -294,7 +294,7 @@ there. A step takes SETTLE + 1 cycles to settle, SAMPLES cycles (0 counts as
 1) in which the DERR bits of the PC are counted, three per cycle, and one
 decision cycle. Its code is on ``phy_delay`` from the second settle cycle, and
 DERR is registered on entry, so the first counted bits belong to the frame
-SETTLE - 2 cycles after the code change. SETTLE must therefore be at least 3
+SETTLE - 3 cycles after the first frame with the new code. SETTLE must therefore be at least 3
 plus the PHY's own delay between a code and its DERR (the reset value is 8). A step reads Early when more than half of the counted bits are
 high (2 x count > 3 x SAMPLES), and Late otherwise.
 
