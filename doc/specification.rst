@@ -258,7 +258,7 @@ Training
 --------
 
 ``chw_train``, one per channel, runs the WDQS-to-CK alignment of the channel
-and the deskew sweep of each PC. The two exclude each other: an alignment waits
+and the deskew sweep of each PC. The two exclude each other. An alignment waits
 until no deskew window is open and holds new windows off until it has reported.
 While an alignment or a window runs, its codes replace the register codes on
 ``phy_delay`` of the PCs it trains. At every other time the PHY_WDQS,
@@ -290,13 +290,14 @@ Once tMOD has passed, ``chw_recfg`` acknowledges and the sweep starts.
 Both PCs sweep together, each with its own code. The code starts at
 WDQS_SWEEP.LOW and rises by STEP while it is at most HIGH. A STEP of 0 counts
 as 1, and the sum is formed with a carry, so a sweep that reaches 255 ends
-there. A step takes SETTLE + 1 cycles to settle, SAMPLES cycles (0 counts as
-1) in which the DERR bits of the PC are counted, three per cycle, and one
-decision cycle. Its code is on ``phy_delay`` from the second settle cycle, and
-DERR is registered on entry, so the first counted bits belong to the frame
-SETTLE - 3 cycles after the first frame with the new code. SETTLE must therefore be at least 3
-plus the PHY's own delay between a code and its DERR (the reset value is 8). A step reads Early when more than half of the counted bits are
-high (2 x count > 3 x SAMPLES), and Late otherwise.
+there. A step takes SETTLE + 1 cycles to settle, SAMPLES cycles (0 counts as 1)
+in which the DERR bits of the PC are counted, three per cycle, and one decision
+cycle. Its code is on ``phy_delay`` from the second settle cycle, and DERR is
+registered on entry, so the first counted bits belong to the frame SETTLE - 3
+cycles after the first frame with the new code. SETTLE must therefore be at
+least 3 plus the PHY's own delay between a code and its DERR (the reset value
+is 8). A step reads Early when more than half of the counted bits are high (2 x
+count > 3 x SAMPLES), and Late otherwise.
 
 A PC finds its edge at the first step that reads Late after at least one step
 that read Early, and the trained code is that first Late code. It therefore
@@ -314,12 +315,12 @@ step to the decision cycle of the last, in whole cycles of six pulses, so the
 pulse count is even and at least 18. Then WDQS stops and the alignment asks
 ``chw_recfg`` to clear WDQS2CK. Every bank has been closed since the set, and
 the device would not take a PREab in this mode, so ``chw_recfg`` only holds
-refresh starts, lets tRFC end and writes MR8 with OP3 clear. After tMOD it acknowledges, the channel
-returns to the normal mode with every queued request intact, and after SETTLE
-more cycles the alignment reports. PHY_WDQS.CODE of each PC that found its edge
-is loaded with its trained code. A PC that failed keeps its code, its
-WDQS_FAIL bit is set and TRAIN_FAIL is logged with KIND 1 and GROUPS 0. The
-WDQS_FAIL bits hold the outcome of the last alignment.
+refresh starts, lets tRFC end and writes MR8 with OP3 clear. After tMOD it
+acknowledges, the channel returns to the normal mode with every queued request
+intact, and after SETTLE more cycles the alignment reports. PHY_WDQS.CODE of
+each PC that found its edge is loaded with its trained code. A PC that failed
+keeps its code, its WDQS_FAIL bit is set and TRAIN_FAIL is logged with KIND 1
+and GROUPS 0. The WDQS_FAIL bits hold the outcome of the last alignment.
 
 Deskew windows
 ~~~~~~~~~~~~~~
@@ -368,7 +369,7 @@ window that stops at that moment::
     reserve = max(RL + 54, WL + ceil(tWR) + 12, ceil(tRAS) + 12) + 30   (CK)
 
 with tWR and tRAS rounded up from halves to whole CK. When the sum reaches the
-limit, the window is aborted: it issues no further command, waits for the
+limit, the window is aborted. It issues no further command, waits for the
 reads it has already issued, sends PREpb if it opened the row and releases the
 hold. The step is repeated in the next window. Four aborted windows in a row
 abandon the sweep. At RL 16 and WL 8 the reserve is 100 CK and a whole window
