@@ -44,14 +44,27 @@ module chw_train_sweep
 
   typedef logic [CODE_SUM_BITS-1:0] code_sum_t;
 
-  // Steps of zero would never end a sweep, so they count as one
+  // Settings for the step arithmetic, registered to keep the register
+  // block's wires off it. Steps of zero would never end a sweep, so they
+  // count as one.
+  logic [DELAY_CODE_BITS-1:0] high_q;
   logic [DELAY_CODE_BITS-1:0] step_size;
   logic [DELAY_CODE_BITS-1:0] coarse_size;
   logic range_empty;
 
-  assign step_size   = (step == '0) ? DELAY_CODE_BITS'(1) : step;
-  assign coarse_size = (coarse == '0) ? DELAY_CODE_BITS'(1) : coarse;
-  assign range_empty = low > high;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_q <= '0;
+      step_size <= DELAY_CODE_BITS'(1);
+      coarse_size <= DELAY_CODE_BITS'(1);
+      range_empty <= 1'b0;
+    end else begin
+      high_q <= high;
+      step_size <= (step == '0) ? DELAY_CODE_BITS'(1) : step;
+      coarse_size <= (coarse == '0) ? DELAY_CODE_BITS'(1) : coarse;
+      range_empty <= low > high;
+    end
+  end
 
   // State
   sweep_phase_e phase_q;
@@ -89,7 +102,7 @@ module chw_train_sweep
   assign second_report = !(abandoned_q || disabled_q) && (write_fail != '0) && (read_fail != '0);
 
   // Starts
-  logic periodic_due;
+  logic periodic_due_q;
   logic start;
 
   logic runnable;
@@ -97,8 +110,7 @@ module chw_train_sweep
   // With DBI a failing DBI pin inverts its whole byte, so the groups of a
   // byte cannot be told apart
   assign runnable = row_enable && !dbi_enable;
-  assign periodic_due = (interval != '0) && runnable && (interval_count_q >= interval);
-  assign start = (phase_q == SWEEP_IDLE) && (start_request || periodic_due);
+  assign start = (phase_q == SWEEP_IDLE) && (start_request || periodic_due_q);
 
   // Step arithmetic
   code_sum_t code_next;
@@ -111,9 +123,9 @@ module chw_train_sweep
   assign code_next  = code_sum_t'(code_q) + code_sum_t'(step_size);
   assign inner_next = code_sum_t'(inner_q) + code_sum_t'(coarse_size);
   assign outer_next = code_sum_t'(outer_q) + code_sum_t'(coarse_size);
-  assign code_last  = code_next > code_sum_t'(high);
-  assign inner_last = inner_next > code_sum_t'(high);
-  assign outer_last = outer_next > code_sum_t'(high);
+  assign code_last  = code_next > code_sum_t'(high_q);
+  assign inner_last = inner_next > code_sum_t'(high_q);
+  assign outer_last = outer_next > code_sum_t'(high_q);
 
   // Pass bookkeeping of the write and read sweeps
   group_mask_t counted;
@@ -247,6 +259,7 @@ module chw_train_sweep
       report_second_q <= 1'b0;
       fail_status_q <= 1'b0;
       interval_count_q <= '0;
+      periodic_due_q <= 1'b0;
       result_q <= '0;
     end else begin
       phase_q  <= phase_next;
@@ -322,6 +335,10 @@ module chw_train_sweep
         report_second_q <= 1'b1;
         fail_status_q   <= disabled_q || abandoned_q || (rd_ok_q != '1);
       end
+      // The interval compare is registered, so a periodic sweep starts in the
+      // cycle after the count reaches DESKEW_INTERVAL
+      periodic_due_q <= (phase_q == SWEEP_IDLE) && !start && (interval != '0) && runnable &&
+          (interval_count_q >= interval);
       if (phase_q != SWEEP_IDLE || interval == '0 || !runnable) interval_count_q <= '0;
       else if (interval_count_q != '1) interval_count_q <= interval_count_q + 1'b1;
     end
