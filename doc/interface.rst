@@ -481,6 +481,64 @@ the channel up, and, when the initialization fill is enabled, until the fill
 has written every line of the configured capacity. APB accesses work from the
 first cycle after the release.
 
+Training at the ports
+---------------------
+
+Outside training, ``phy_delay`` carries the code registers of each port
+(PHY_WDQS, PHY_RD_CODE0 and 1, PHY_WR_CODE0 and 1) one cycle after they change,
+with ``wdqs_run`` from PHY_WDQS.RUN. A WDQS-to-CK alignment drives
+``wdqs_run`` 3'b111 and its sweep codes on both ports of the channel, and a
+deskew window drives the sweep's read and write codes of its port only. A
+successful sweep loads the new codes into the registers, so software reads
+back what the PHY gets.
+
+A deskew window uses bank 0 (SID 0, BA 0) of its PC at row MAP_TRAIN.ROW and
+overwrites columns 0 and 1 of that row. Host accesses to the row answer DECERR
+and never reach the DRAM, so no host data is lost.
+
+Training changes the latency that traffic sees, never its data or order:
+
+* During a deskew window its port picks no request and issues no command of
+  its own, while AXI keeps accepting requests until the queues fill. The other
+  PC of the channel is not affected. A window holds the port for at most
+  DESKEW_LENGTH cycles (about 40 cycles on average at RL 16 and WL 8 in the
+  training unit test, up to about 164 when a refresh falls inside it), and two
+  windows of one port are at least DESKEW_GAP cycles apart.
+* A WDQS-to-CK alignment stalls the whole channel like an update, for about
+  steps x (SETTLE + SAMPLES + 2) cycles plus two MR8 sequences, which is up to
+  about 3,600 cycles with the reset values.
+* With training at initialization enabled, INIT_DONE rises and the ports open
+  only after that training has finished.
+
+Power states at the ports
+-------------------------
+
+A channel in power-down or self-refresh keeps accepting AXI requests. The first
+valid on AR, AW or W of either of its ports wakes it, and the request is served
+once the exit time has passed. While the device is in either state the command
+bus carries RNOP and CNOP with valid parity, and after PDX or SRX it carries the
+same NOPs through tXP or tXS. The table gives the latency of a single read from
+its AR handshake to its first R beat at RL 16 with the standard timing set,
+measured by the power-state designer's top-level runs in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel state when AR arrives
+     - Cycles
+   * - active, page hit
+     - 17
+   * - active, bank closed
+     - 25
+   * - power-down
+     - 28
+   * - self-refresh (tXS 382 CK)
+     - 152
+
+The exit latency is bounded by the minimum stay (PWR_MIN) plus tXP or tXS plus
+the activate and read latency of a closed bank. A request that arrives in the
+cycle of the PDE or SRE grant is served after a legal exit.
+
 Where requests meet
 -------------------
 
