@@ -519,7 +519,7 @@ once the exit time has passed. While the device is in either state the command
 bus carries RNOP and CNOP with valid parity, and after PDX or SRX it carries the
 same NOPs through tXP or tXS. The table gives the latency of a single read from
 its AR handshake to its first R beat at RL 16 with the standard timing set,
-measured by the power-state designer's top-level runs in both builds.
+measured by the top-level tests ``top_pwr_down`` and ``top_pwr_self_refresh`` (``make test TESTS=top_pwr``).
 
 .. list-table::
    :header-rows: 1
