@@ -74,6 +74,18 @@ module tb_channel_proxy
       u_model.set_raa_level(level, imt, mmt, dec);
     endfunction
 
+    function void set_raasrf(int ck_count);
+      u_model.set_raasrf(ck_count);
+    endfunction
+
+    function bit bank_open(int pc, int bank);
+      return u_model.bank_open(pc, bank);
+    endfunction
+
+    function int power_state();
+      return int'(u_model.power_state());
+    endfunction
+
   endclass
 
   function automatic channel_proxy make();

@@ -79,6 +79,7 @@ task automatic run_named_test(string name);
     "refresh_debt": test_refresh_debt();
     "raa_rfm": test_raa_rfm();
     "arfm_change": test_arfm_change();
+    "pwr_regs": test_pwr_regs();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

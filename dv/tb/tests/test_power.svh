@@ -1,0 +1,432 @@
+// Power-down and self-refresh at the top level
+
+localparam bit [15:0] REG_PWR_CTRL = 16'h084;
+localparam bit [15:0] REG_PWR_MIN = 16'h088;
+localparam bit [15:0] REG_PWR_STATUS = 16'h08C;
+localparam bit [15:0] REG_PWR_COUNT = 16'h0C0;
+localparam int PWR_SR_EXIT_SHIFT = 8;
+localparam int PWR_SR_IDLE_SHIFT = 16;
+localparam bit [31:0] PWR_MIN_RESET = 32'h0010_0004;
+localparam bit [31:0] PWR_MIN_FIELDS = 32'hFFFF_00FF;
+
+// Channel model power states
+localparam int MODEL_ACTIVE = 0;
+localparam int MODEL_POWER_DOWN = 1;
+localparam int MODEL_SELF_REFRESH = 2;
+
+// Short tREFI for the refresh runs, 500 cycles
+localparam int SHORT_REFI = 1500;
+
+// Largest delay from the end of the idle time to PDE or SRE on the frame:
+// the last write's tWR, a PREab, tRP and the command pipeline
+localparam int ENTRY_SLACK = 48;
+
+int power_pd_min = 4;
+int power_sr_min = 16;
+int power_scan[NUM_CHANNELS];
+longint power_entry_half[NUM_CHANNELS];
+bit power_watching;
+
+function automatic bit [15:0] reg_pwr_count(int channel);
+  return 16'(REG_PWR_COUNT + 4 * channel);
+endfunction
+
+function automatic bit [31:0] pwr_idle_value(int pd_cycles, int sr_units);
+  return 32'(pd_cycles) | (32'(sr_units) << PWR_SR_IDLE_SHIFT);
+endfunction
+
+function automatic bit [31:0] all_channels();
+  return (32'(1) << NUM_CHANNELS) - 1;
+endfunction
+
+task automatic power_request(bit [31:0] enter, bit [31:0] leave);
+  apb.write(REG_PWR_CTRL, enter | (leave << PWR_SR_EXIT_SHIFT));
+endtask
+
+task automatic set_power_min(int pd_min, int sr_min);
+  apb.write(REG_PWR_MIN, 32'(pd_min) | (32'(sr_min) << 16));
+  power_pd_min = pd_min;
+  power_sr_min = sr_min;
+endtask
+
+// ---------------------------------------------------------------------------
+// Entry and exit checks on the frame
+
+function automatic int banks_per_pc();
+  return BANKS_PER_SID << SID_BITS;
+endfunction
+
+function automatic void check_power_command(int c, cmd_entry_t e);
+  int stay;
+  int least;
+  case (e.kind)
+    DEC_PDE, DEC_SRE: begin
+      for (int pc = 0; pc < 2; pc++)
+      for (int bank = 0; bank < banks_per_pc(); bank++)
+      if (channels[c].bank_open(pc, bank))
+        tb_fail($sformatf(
+                "channel %0d: %s at T%0d with PC%0d bank %0d open",
+                c,
+                e.kind.name(),
+                e.half / 2,
+                pc,
+                bank
+                ));
+      power_entry_half[c] = e.half;
+    end
+    DEC_PDX, DEC_SRX: begin
+      stay  = int'((e.half - power_entry_half[c]) / HALVES_PER_CYCLE);
+      least = (e.kind == DEC_PDX) ? power_pd_min : power_sr_min;
+      if (stay < least)
+        tb_fail($sformatf(
+                "channel %0d: %s at T%0d after %0d cycles, shortest stay %0d",
+                c,
+                e.kind.name(),
+                e.half / 2,
+                stay,
+                least
+                ));
+    end
+    default: ;
+  endcase
+endfunction
+
+task automatic watch_power_commands();
+  forever begin
+    @(negedge clk);
+    foreach (decoders[c]) begin
+      if (power_scan[c] > decoders[c].log.size()) power_scan[c] = decoders[c].log.size();
+      while (power_scan[c] < decoders[c].log.size()) begin
+        check_power_command(c, decoders[c].log[power_scan[c]]);
+        power_scan[c]++;
+      end
+    end
+  end
+endtask
+
+task automatic power_watch_start();
+  foreach (decoders[c]) begin
+    power_scan[c] = decoders[c].log.size();
+    power_entry_half[c] = 0;
+  end
+  if (!power_watching) begin
+    power_watching = 1;
+    fork
+      watch_power_commands();
+    join_none
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Log helpers
+
+function automatic bit is_work(cmd_kind_e kind);
+  return kind inside {DEC_ACT, DEC_RD, DEC_WR, DEC_REFPB, DEC_REFAB, DEC_RFMPB, DEC_RFMAB, DEC_MRS};
+endfunction
+
+function automatic bit is_refresh(cmd_kind_e kind);
+  return kind inside {DEC_REFPB, DEC_REFAB, DEC_RFMPB, DEC_RFMAB};
+endfunction
+
+// Index of the last command of a kind before a half, or -1
+function automatic int find_last(int c, cmd_kind_e kind, longint before_half);
+  for (int k = decoders[c].log.size() - 1; k >= 0; k--)
+  if (decoders[c].log[k].kind == kind && decoders[c].log[k].half < before_half) return k;
+  return -1;
+endfunction
+
+// Last command that keeps a channel busy, before a half
+function automatic int last_work_index(int c, longint before_half);
+  for (int k = decoders[c].log.size() - 1; k >= 0; k--)
+  if (is_work(decoders[c].log[k].kind) && decoders[c].log[k].half < before_half) return k;
+  return 0;
+endfunction
+
+function automatic longint last_work_cycle(int c, longint before_half);
+  return decoders[c].log[last_work_index(c, before_half)].half / HALVES_PER_CYCLE;
+endfunction
+
+function automatic longint last_exit_half(int c);
+  int k;
+  k = find_last(c, DEC_SRX, ALL_TIME);
+  return (k < 0) ? 0 : decoders[c].log[k].half;
+endfunction
+
+function automatic longint port_activity(int c);
+  longint last;
+  last = masters[2*c].last_progress;
+  if (masters[2*c+1].last_progress > last) last = masters[2*c+1].last_progress;
+  return last;
+endfunction
+
+function automatic int count_kind(int c, cmd_kind_e kind, int pc, longint from_half,
+                                  longint to_half);
+  return decoders[c].count(kind, pc, from_half, to_half);
+endfunction
+
+function automatic int count_rfm(int c, int pc, longint from_half, longint to_half);
+  return count_kind(c, DEC_RFMPB, pc, from_half, to_half) +
+      count_kind(c, DEC_RFMAB, pc, from_half, to_half);
+endfunction
+
+// An entry is preceded by the idle time it was programmed with: the idle
+// count starts after the last AXI handshake of the channel's ports and after
+// the grant of its last command, which is on the frame two cycles later
+function automatic void check_entry_time(int c, int k, int idle_cycles, string what);
+  longint entry;
+  longint work;
+  longint axi;
+  longint earliest;
+  longint latest;
+  entry = decoders[c].log[k].half / HALVES_PER_CYCLE;
+  work = last_work_cycle(c, decoders[c].log[k].half);
+  axi = port_activity(c);
+  earliest = ((work - 2 > axi) ? work - 2 : axi) + idle_cycles;
+  latest = ((work > axi) ? work : axi) + idle_cycles + ENTRY_SLACK;
+
+  // The specification leaves open whether an entry waits for tRFC
+  if (is_refresh(decoders[c].log[last_work_index(c, decoders[c].log[k].half)].kind))
+    latest += channel_timing[c].rfcab / CK_PER_CYCLE + 1;
+  if (entry < earliest || entry > latest)
+    tb_fail($sformatf(
+            "channel %0d: %s at cycle %0d, last command at %0d, last handshake at %0d, idle time %0d",
+            c,
+            what,
+            entry,
+            work,
+            axi,
+            idle_cycles
+            ));
+endfunction
+
+// On a channel without traffic every exit leads to a refresh, or to SRE
+function automatic void check_quiet_exits(int c, longint from_half);
+  for (int k = 0; k + 1 < decoders[c].log.size(); k++) begin
+    cmd_entry_t e;
+    cmd_kind_e next;
+    e = decoders[c].log[k];
+    if (e.half < from_half || !(e.kind inside {DEC_PDX, DEC_SRX})) continue;
+    next = decoders[c].log[k+1].kind;
+    if (!is_refresh(next) && next != DEC_SRE)
+      tb_fail($sformatf(
+              "channel %0d: %s at T%0d without traffic, followed by %s",
+              c,
+              e.kind.name(),
+              e.half / 2,
+              next.name()
+              ));
+  end
+endfunction
+
+// ---------------------------------------------------------------------------
+// Waits and status
+
+task automatic wait_model_power(int c, int state, int max_cycles, string what);
+  int waited;
+  waited = 0;
+  while (channels[c].power_state() != state && waited < max_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (channels[c].power_state() != state)
+    tb_fail($sformatf(
+            "%s: channel %0d in power state %0d after %0d cycles, want %0d",
+            what,
+            c,
+            channels[c].power_state(),
+            max_cycles,
+            state
+            ));
+endtask
+
+task automatic wait_all_power(int state, int max_cycles, string what);
+  foreach (channels[c]) wait_model_power(c, state, max_cycles, what);
+endtask
+
+// PWR_STATUS against the channel models, for channels whose state holds
+// still around the read. The controller may show EXITING while the device
+// is already active again.
+task automatic check_power_status(string what);
+  int held[NUM_CHANNELS];
+  bit [31:0] value;
+  foreach (channels[c]) held[c] = channels[c].power_state();
+  apb.read(REG_PWR_STATUS, value);
+  repeat (4) @(posedge clk);
+  foreach (channels[c]) begin
+    bit [1:0] field;
+    if (channels[c].power_state() != held[c]) continue;
+    field = value[2*c+:2];
+    if (held[c] == MODEL_ACTIVE && field inside {PSTATE_ACTIVE, PSTATE_EXITING}) continue;
+    if (field != 2'(held[c]))
+      tb_fail($sformatf(
+              "%s: PWR_STATUS %h gives channel %0d state %0d, channel model in %0d",
+              what,
+              value,
+              c,
+              field,
+              held[c]
+              ));
+  end
+  if ((value >> (2 * NUM_CHANNELS)) != 0)
+    tb_fail($sformatf("%s: PWR_STATUS %h has bits above the build", what, value));
+endtask
+
+// PWR_COUNT of a channel against the entries on its frame between a clear
+// and a read; an entry within a few cycles of either access may fall on
+// either side of it
+task automatic check_power_count(int c, longint cleared, string what);
+  bit [31:0] value;
+  longint read_at;
+  int pd[2];
+  int sr[2];
+  apb.read(reg_pwr_count(c), value);
+  read_at = cycle;
+  foreach (pd[n]) begin
+    longint margin;
+    margin = (n == 0) ? 6 : -6;
+    pd[n] = count_kind(c, DEC_PDE, -1, HALVES_PER_CYCLE * (cleared + margin),
+                       HALVES_PER_CYCLE * (read_at - margin));
+    sr[n] = count_kind(c, DEC_SRE, -1, HALVES_PER_CYCLE * (cleared + margin),
+                       HALVES_PER_CYCLE * (read_at - margin));
+  end
+  if (int'(value[15:0]) < pd[0] || int'(value[15:0]) > pd[1] || int'(value[31:16]) < sr[0] ||
+      int'(value[31:16]) > sr[1])
+    tb_fail($sformatf(
+            "%s: PWR_COUNT of channel %0d is %h, frame shows %0d to %0d PDE and %0d to %0d SRE",
+            what,
+            c,
+            value,
+            pd[0],
+            pd[1],
+            sr[0],
+            sr[1]
+            ));
+endtask
+
+task automatic clear_power_count(int c, output longint cleared);
+  apb.write(reg_pwr_count(c), 0);
+  cleared = cycle;
+endtask
+
+// ---------------------------------------------------------------------------
+// Traffic helpers
+
+function automatic timing_t refresh_timing(int refi_ck);
+  timing_t t;
+  t = standard_timing();
+  t.refi = REFI_BITS'(refi_ck);
+  return t;
+endfunction
+
+task automatic set_all_timing(timing_t t, bit [7:0] mr0);
+  for (int c = 0; c < NUM_CHANNELS; c++) update_channel(c, t, mr0);
+endtask
+
+// One full line on every port in each of the first banks, leaving rows open
+task automatic open_rows(int banks, int row);
+  foreach (masters[p]) for (int bank = 0; bank < banks; bank++)
+    void'(write_line(p, dram_addr(p, bank, row, 0), bank));
+  wait_idle(20_000, "writes that open rows");
+endtask
+
+// Reads alternating between rows 1 and 2 of one bank, one at a time, so
+// that each takes an ACT
+int hammer_count;
+
+function automatic axi_burst hammer_read(int port, int bank);
+  axi_burst b;
+  b = make_burst(port, 0, 3, dram_addr(port, bank, 1 + hammer_count % 2, 0), 0);
+  hammer_count++;
+  return b;
+endfunction
+
+task automatic hammer(int port, int bank, int reads);
+  for (int n = 0; n < reads; n++) do_burst(hammer_read(port, bank));
+endtask
+
+function automatic int read_latency_of(axi_burst b);
+  return int'(b.t_first_data - b.t_addr);
+endfunction
+
+// ---------------------------------------------------------------------------
+// Tests
+
+// Power registers: reset values, access types, status and counters
+task automatic test_pwr_regs();
+  bit [31:0] value;
+  bit [31:0] want;
+  bit error;
+  reset_dut();
+  apb.check(REG_PWR_IDLE, 0, '1, "PWR_IDLE");
+  apb.check(REG_PWR_CTRL, 0, '1, "PWR_CTRL");
+  apb.check(REG_PWR_MIN, PWR_MIN_RESET, '1, "PWR_MIN");
+  apb.check(REG_PWR_STATUS, 0, '1, "PWR_STATUS");
+  foreach (channels[c]) apb.check(reg_pwr_count(c), 0, '1, "PWR_COUNT");
+
+  // Counters of channels the build lacks read 0 or answer PSLVERR
+  for (int c = NUM_CHANNELS; c < MAX_CHANNELS; c++) begin
+    apb.transfer(0, reg_pwr_count(c), 0, 0, value, error);
+    if (!error && value != 0)
+      tb_fail($sformatf("PWR_COUNT of absent channel %0d reads %h", c, value));
+  end
+
+  // Read-write fields and strobes
+  apb.write(REG_PWR_IDLE, 32'hA5A5_5A5A);
+  apb.check(REG_PWR_IDLE, 32'hA5A5_5A5A, '1, "PWR_IDLE after a write");
+  apb.write(REG_PWR_IDLE, 0);
+  apb.write(REG_PWR_MIN, 32'hFFFF_FFFF);
+  apb.check(REG_PWR_MIN, PWR_MIN_FIELDS, '1, "PWR_MIN after writing ones");
+  apb.transfer(1, REG_PWR_MIN, 32'h1234_5611, 4'b0001, value, error);
+  apb.check(REG_PWR_MIN, 32'hFFFF_0011, '1, "PWR_MIN after a byte-0 write");
+  apb.transfer(1, REG_PWR_MIN, 32'h0000_0000, 4'b0000, value, error);
+  apb.check(REG_PWR_MIN, 32'hFFFF_0011, '1, "PWR_MIN after a write without strobes");
+  apb.write(REG_PWR_MIN, PWR_MIN_RESET);
+  apb.write(REG_PWR_STATUS, 32'hFFFF_FFFF);
+  apb.check(REG_PWR_STATUS, 0, '1, "PWR_STATUS after a write");
+  foreach (channels[c]) begin
+    apb.write(reg_pwr_count(c), 32'hFFFF_FFFF);
+    apb.check(reg_pwr_count(c), 0, '1, "PWR_COUNT after a write");
+  end
+
+  // Power-down on every channel, then self-refresh by request
+  init_zeroed(1024);
+  power_watch_start();
+  apb.write(REG_PWR_IDLE, pwr_idle_value(16, 0));
+  wait_all_power(MODEL_POWER_DOWN, 2000, "power-down");
+  check_power_status("PWR_STATUS in power-down");
+  power_request(all_channels(), 0);
+  apb.check(REG_PWR_CTRL, 0, '1, "PWR_CTRL after a request");
+  wait_all_power(MODEL_SELF_REFRESH, 2000, "self-refresh");
+  want = 0;
+  foreach (channels[c]) want |= 32'(PSTATE_SELF_REFRESH) << (2 * c);
+  apb.check(REG_PWR_STATUS, want, '1, "PWR_STATUS in self-refresh");
+
+  // Each counter cleared a half at a time through PSTRB
+  foreach (channels[c]) begin
+    int pd;
+    int sr;
+    bit [15:0] addr;
+    addr = reg_pwr_count(c);
+    pd = count_kind(c, DEC_PDE, -1, 0, ALL_TIME);
+    sr = count_kind(c, DEC_SRE, -1, 0, ALL_TIME);
+    if (pd == 0 || sr != 1)
+      tb_fail($sformatf("channel %0d: %0d PDE and %0d SRE on the frame, want some and one", c, pd,
+                        sr));
+    apb.check(addr, {16'(sr), 16'(pd)}, '1, "PWR_COUNT after the entries");
+    apb.transfer(1, addr, 32'hFFFF_FFFF, 4'b0000, value, error);
+    apb.check(addr, {16'(sr), 16'(pd)}, '1, "PWR_COUNT after a write without strobes");
+    apb.transfer(1, addr, 32'h0000_0000, 4'b1100, value, error);
+    apb.check(addr, {16'd0, 16'(pd)}, '1, "PWR_COUNT after clearing SR_ENTRIES");
+    apb.transfer(1, addr, 32'h0000_0000, 4'b0011, value, error);
+    apb.check(addr, 0, '1, "PWR_COUNT after clearing PD_ENTRIES");
+  end
+
+  power_request(0, all_channels());
+  apb.check(REG_PWR_CTRL, 0, '1, "PWR_CTRL after an exit request");
+  apb.write(REG_PWR_IDLE, 0);
+  wait_all_power(MODEL_ACTIVE, 1000, "SR_EXIT");
+  repeat (200) @(posedge clk);
+  foreach (channels[c])
+    if (channels[c].power_state() != MODEL_ACTIVE)
+      tb_fail($sformatf("channel %0d entered a power state with PWR_IDLE 0", c));
+endtask
