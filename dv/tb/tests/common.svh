@@ -80,6 +80,7 @@ task automatic run_named_test(string name);
     "raa_rfm": test_raa_rfm();
     "arfm_change": test_arfm_change();
     "pwr_regs": test_pwr_regs();
+    "pwr_down": test_pwr_down();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

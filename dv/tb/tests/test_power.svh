@@ -430,3 +430,72 @@ task automatic test_pwr_regs();
     if (channels[c].power_state() != MODEL_ACTIVE)
       tb_fail($sformatf("channel %0d entered a power state with PWR_IDLE 0", c));
 endtask
+
+// Power-down after the idle time with rows open, exit on a read and on a
+// write, optionally with CA parity checked by the device
+task automatic test_pwr_down();
+  int parity;
+  int pd_idle;
+  longint start_half;
+  longint entry_half;
+  int k;
+  int aerr;
+  axi_burst b;
+  parity  = 0;
+  pd_idle = 40;
+  void'($value$plusargs("PARITY=%d", parity));
+  reset_dut();
+  init_zeroed(4096);
+  if (parity) set_all_timing(standard_timing(), 8'h40);
+  power_watch_start();
+  start_half = HALVES_PER_CYCLE * cycle;
+  apb.write(REG_PWR_IDLE, pwr_idle_value(pd_idle, 0));
+  open_rows(4, 2);
+
+  // Entry on every channel, after closing the rows
+  wait_all_power(MODEL_POWER_DOWN, 2000, "power-down entry");
+  foreach (channels[c]) begin
+    k = find_last(c, DEC_PDE, ALL_TIME);
+    if (k < 0) continue;
+    check_entry_time(c, k, pd_idle, "PDE");
+    for (int pc = 0; pc < 2; pc++)
+    if (count_kind(c, DEC_PREAB, pc, start_half, decoders[c].log[k].half) +
+            count_kind(c, DEC_PREPB, pc, start_half, decoders[c].log[k].half) == 0)
+      tb_fail($sformatf("channel %0d: no precharge of PC%0d before the PDE", c, pc));
+  end
+  start_half = HALVES_PER_CYCLE * cycle;
+  repeat (100) @(posedge clk);
+  check_power_status("in power-down");
+
+  // A read arriving in power-down
+  entry_half = power_entry_half[0];
+  b = read_line(0, dram_addr(0, 1, 2, 0), 5);
+  wait_burst(b);
+  k = decoders[0].find(DEC_PDX, -1, -1, entry_half);
+  if (k < 0) tb_fail("no PDX on channel 0 for the read");
+  else
+    $display(
+        "tb_hbmc: read arriving in power-down, AR handshake to first R beat %0d cycles, PDX at cycle %0d, AR at %0d",
+        read_latency_of(b),
+        decoders[0].log[k].half / HALVES_PER_CYCLE,
+        b.t_addr
+    );
+
+  // A write arriving in power-down, then its read arriving in power-down
+  wait_model_power(0, MODEL_POWER_DOWN, 2000, "power-down after the read");
+  entry_half = power_entry_half[0];
+  b = write_line(1, dram_addr(1, 6, 3, 1), 6);
+  wait_burst(b);
+  if (decoders[0].find(DEC_PDX, -1, -1, entry_half) < 0) tb_fail("no PDX on channel 0 for the write");
+  wait_model_power(0, MODEL_POWER_DOWN, 2000, "power-down after the write");
+  b = read_line(1, dram_addr(1, 6, 3, 1), 7);
+  wait_burst(b);
+  $display("tb_hbmc: second read arriving in power-down, %0d cycles", read_latency_of(b));
+
+  for (int c = 1; c < NUM_CHANNELS; c++) check_quiet_exits(c, start_half);
+  err_count(EVT_AERR, aerr);
+  if (aerr != 0) tb_fail($sformatf("AERR count %0d", aerr));
+  $display("tb_hbmc: CA parity %s, %0d PDE and %0d PDX on channel 0, MR0 %h", parity ? "on" : "off",
+           count_kind(0, DEC_PDE, -1, start_half, ALL_TIME),
+           count_kind(0, DEC_PDX, -1, start_half, ALL_TIME), channels[0].mr_value(0));
+endtask
