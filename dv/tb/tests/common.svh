@@ -81,6 +81,7 @@ task automatic run_named_test(string name);
     "arfm_change": test_arfm_change();
     "pwr_regs": test_pwr_regs();
     "pwr_down": test_pwr_down();
+    "pwr_down_refresh": test_pwr_down_refresh();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

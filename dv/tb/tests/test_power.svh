@@ -499,3 +499,70 @@ task automatic test_pwr_down();
            count_kind(0, DEC_PDE, -1, start_half, ALL_TIME),
            count_kind(0, DEC_PDX, -1, start_half, ALL_TIME), channels[0].mr_value(0));
 endtask
+
+// A long idle time in power-down with refresh falling due every 500 cycles
+task automatic test_pwr_down_refresh();
+  longint start_half;
+  longint cleared[NUM_CHANNELS];
+  int worst;
+  int alarms;
+  int refi_cycles;
+  int windows;
+  reset_dut();
+  init_zeroed(4096);
+  set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
+  refi_cycles = SHORT_REFI / CK_PER_CYCLE;
+  windows = 12;
+  power_watch_start();
+  apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
+  open_rows(2, 3);
+  wait_all_power(MODEL_POWER_DOWN, 2000, "power-down entry");
+  foreach (channels[c]) clear_power_count(c, cleared[c]);
+  start_half = HALVES_PER_CYCLE * cycle;
+
+  run_and_watch_debt(windows / 2 * refi_cycles, worst);
+  check_power_status("halfway through the idle time");
+  run_and_watch_debt(windows / 2 * refi_cycles, worst);
+  foreach (channels[c]) check_power_count(c, cleared[c], "after the idle time");
+
+  foreach (channels[c]) begin
+    int refreshes;
+    int exits;
+    longint down;
+    longint entered;
+    bit in_pd;
+    refreshes = count_kind(c, DEC_REFAB, 0, start_half, ALL_TIME);
+    exits = count_kind(c, DEC_PDX, -1, start_half, ALL_TIME);
+    check_quiet_exits(c, start_half);
+    // At most eight postponed, and one more for the phase of the two timers
+    if (refreshes < windows - 9)
+      tb_fail($sformatf("channel %0d: %0d REFab on PC0 in %0d tREFI", c, refreshes, windows));
+    if (exits < 2)
+      tb_fail($sformatf("channel %0d: %0d exits from power-down in %0d tREFI", c, exits, windows));
+
+    // Share of the time spent in power-down
+    down = 0;
+    in_pd = 1;
+    entered = start_half;
+    foreach (decoders[c].log[k]) begin
+      cmd_entry_t e;
+      e = decoders[c].log[k];
+      if (e.half < start_half) continue;
+      if (e.kind == DEC_PDX && in_pd) begin
+        down += e.half - entered;
+        in_pd = 0;
+      end else if (e.kind == DEC_PDE) begin
+        entered = e.half;
+        in_pd = 1;
+      end
+    end
+    if (in_pd) down += HALVES_PER_CYCLE * cycle - entered;
+    $display("tb_hbmc: channel %0d: %0d REFab on PC0, %0d exits, %0d%% of %0d cycles in power-down",
+             c, refreshes, exits, 100 * down / (HALVES_PER_CYCLE * cycle - start_half),
+             cycle - start_half / HALVES_PER_CYCLE);
+  end
+  err_count(EVT_REFRESH_ALARM, alarms);
+  $display("tb_hbmc: largest refresh debt %0d", worst);
+  if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
+  if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+endtask
