@@ -82,6 +82,7 @@ task automatic run_named_test(string name);
     "pwr_regs": test_pwr_regs();
     "pwr_down": test_pwr_down();
     "pwr_down_refresh": test_pwr_down_refresh();
+    "pwr_self_refresh": test_pwr_self_refresh();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -566,3 +566,110 @@ task automatic test_pwr_down_refresh();
   if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
 endtask
+
+// Self-refresh by request, a stay shorter and one longer than tRAASRF, RAA
+// and refresh debt across both, exit by SR_EXIT and by a read
+task automatic test_pwr_self_refresh();
+  int raa_before;
+  int raa_after;
+  int debt_at_entry;
+  int refreshes;
+  int rfm_after;
+  int stay_ck;
+  int tries;
+  longint exit_half;
+  longint start_half;
+  axi_burst b;
+  foreach (channels[c]) begin
+    channels[c].set_device_rfm(1, 0);
+    channels[c].set_raasrf(1024);
+    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
+  end
+  reset_dut();
+  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
+  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
+  apb.write(REG_RAASRF, 1);
+  init_zeroed(4096);
+  set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
+  power_watch_start();
+
+  // Short stay, left by SR_EXIT
+  hammer(0, 5, 8);
+  raa_before = channels[0].raa_count(0, 5);
+  if (raa_before == 0 || raa_before >= 12)
+    tb_fail($sformatf("RAA of the hammered bank is %0d before self-refresh", raa_before));
+  power_request(1, 0);
+  wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+  repeat (100) @(posedge clk);
+  check_power_status("short self-refresh");
+  power_request(0, 1);
+  wait_model_power(0, MODEL_ACTIVE, 1000, "SR_EXIT");
+  raa_after = channels[0].raa_count(0, 5);
+  exit_half = last_exit_half(0);
+  stay_ck = int'((exit_half - power_entry_half[0]) / 2);
+  $display("tb_hbmc: short self-refresh of %0d CK, RAA %0d before and %0d after", stay_ck,
+           raa_before, raa_after);
+  if (stay_ck >= 1024) tb_fail($sformatf("short self-refresh lasted %0d CK", stay_ck));
+  if (raa_after != raa_before) tb_fail("RAA changed across a stay shorter than tRAASRF");
+
+  // The controller keeps its own count too, so reaching RAAMMT on the
+  // device needs an RFM first
+  start_half = exit_half;
+  hammer(0, 5, 8);
+  $display("tb_hbmc: %0d RFM on PC0 after the short stay, RAA now %0d", count_rfm(0, 0, start_half,
+                                                                                  ALL_TIME),
+           channels[0].raa_count(0, 5));
+
+  // Long stay, left by a read
+  tries = 0;
+  while (channels[0].raa_count(0, 5) < 6 && tries++ < 20) hammer(0, 5, 1);
+  raa_before = channels[0].raa_count(0, 5);
+  if (raa_before < 6 || raa_before >= 12)
+    tb_fail($sformatf("RAA of the hammered bank is %0d before the long stay", raa_before));
+  power_request(1, 0);
+  wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+  debt_at_entry = channels[0].refresh_debt(0, 0);
+  repeat (2000) @(posedge clk);
+  check_power_status("long self-refresh");
+  if (decoders[0].find(DEC_SRX, -1, -1, power_entry_half[0]) >= 0)
+    tb_fail("self-refresh left before any request");
+  b = hammer_read(0, 5);
+  masters[0].submit(b);
+  wait_model_power(0, MODEL_ACTIVE, 1000, "exit by a read");
+  raa_after = channels[0].raa_count(0, 5);
+  wait_burst(b);
+  exit_half = last_exit_half(0);
+  stay_ck = int'((exit_half - power_entry_half[0]) / 2);
+  $display(
+      "tb_hbmc: read arriving in self-refresh, AR handshake to first R beat %0d cycles, stay %0d CK",
+      read_latency_of(b), stay_ck);
+  $display("tb_hbmc: long self-refresh, RAA %0d before and %0d after, debt %0d at entry and %0d at exit",
+           raa_before, raa_after, debt_at_entry, channels[0].refresh_debt(0, 0));
+  if (stay_ck < 1024) tb_fail($sformatf("long self-refresh lasted only %0d CK", stay_ck));
+  if (raa_after != 0) tb_fail("RAA not cleared by a stay longer than tRAASRF");
+
+  // Eleven ACT stay below RAAIMT only if the controller cleared its own count
+  hammer(0, 5, 10);
+  rfm_after = count_rfm(0, 0, exit_half, ALL_TIME);
+  if (rfm_after != 0)
+    tb_fail($sformatf(
+            "%0d RFM on PC0 after the long stay, device RAA %0d", rfm_after, channels[0].raa_count(
+            0, 5)));
+
+  // Debt frozen across the stay: two tREFI after the exit add at most two
+  // REFab to what was owed, plus one for the phase of the two timers. The
+  // controller may run ahead of the device, so a negative debt counts as 0.
+  while (cycle < exit_half / HALVES_PER_CYCLE + 2 * SHORT_REFI / CK_PER_CYCLE) @(posedge clk);
+  refreshes = count_kind(0, DEC_REFAB, 0, exit_half, exit_half + 4 * SHORT_REFI);
+  $display("tb_hbmc: %0d REFab on PC0 in two tREFI after the exit, %0d owed at entry", refreshes,
+           debt_at_entry);
+  if (debt_at_entry < 0) debt_at_entry = 0;
+  if (refreshes > debt_at_entry + 3)
+    tb_fail($sformatf(
+            "%0d REFab in two tREFI after a self-refresh of %0d CK, %0d owed at entry",
+            refreshes,
+            stay_ck,
+            debt_at_entry
+            ));
+  check_power_count(0, 0, "after two stays");
+endtask
