@@ -673,3 +673,44 @@ task automatic test_pwr_self_refresh();
             ));
   check_power_count(0, 0, "after two stays");
 endtask
+
+// Self-refresh after SR_IDLE, by way of power-down; refresh falling due in
+// self-refresh does not wake it
+task automatic test_pwr_sr_idle();
+  longint start_half;
+  longint stay_start;
+  int k;
+  axi_burst reads[$];
+  reset_dut();
+  init_zeroed(4096);
+  power_watch_start();
+  start_half = HALVES_PER_CYCLE * cycle;
+  apb.write(REG_PWR_IDLE, pwr_idle_value(30, 1));
+  open_rows(2, 1);
+  wait_all_power(MODEL_SELF_REFRESH, 6000, "self-refresh after SR_IDLE");
+  foreach (channels[c]) begin
+    k = decoders[c].find(DEC_SRE, -1, -1, start_half);
+    if (k < 0) continue;
+    if (k == 0 || decoders[c].log[k-1].kind != DEC_PDX)
+      tb_fail($sformatf("channel %0d: SRE not preceded by PDX", c));
+    check_entry_time(c, k, 1024, "SRE");
+  end
+  check_power_status("self-refresh after SR_IDLE");
+
+  // Longer than tREFI
+  stay_start = HALVES_PER_CYCLE * cycle;
+  repeat (2000) @(posedge clk);
+  foreach (channels[c]) begin
+    if (decoders[c].find(DEC_SRX, -1, -1, stay_start) >= 0)
+      tb_fail($sformatf("channel %0d left self-refresh without a request", c));
+    check_power_count(c, 0, "in self-refresh");
+  end
+
+  reads.push_back(read_line(0, dram_addr(0, 1, 1, 0), 1));
+  reads.push_back(read_line(NUM_PORTS - 1, dram_addr(NUM_PORTS - 1, 0, 1, 0), 1));
+  foreach (reads[n]) wait_burst(reads[n]);
+  foreach (reads[n])
+    $display("tb_hbmc: read arriving in self-refresh on port %0d, AR handshake to first R beat %0d cycles",
+             reads[n].port, read_latency_of(reads[n]));
+  for (int c = 1; c < NUM_CHANNELS - 1; c++) check_quiet_exits(c, start_half);
+endtask
