@@ -714,3 +714,89 @@ task automatic test_pwr_sr_idle();
              reads[n].port, read_latency_of(reads[n]));
   for (int c = 1; c < NUM_CHANNELS - 1; c++) check_quiet_exits(c, start_half);
 endtask
+
+// A read arriving around the PDE or SRE grant (+STATE=0 power-down, 1
+// self-refresh), swept over ten cycles of arrival
+task automatic test_pwr_race();
+  int state;
+  int target;
+  cmd_kind_e entry_kind;
+  longint mark;
+  longint distance;
+  int entered;
+  int cancelled;
+  int late;
+  axi_burst b;
+  state = 0;
+  void'($value$plusargs("STATE=%d", state));
+  target = state ? MODEL_SELF_REFRESH : MODEL_POWER_DOWN;
+  entry_kind = state ? DEC_SRE : DEC_PDE;
+  reset_dut();
+  init_zeroed(4096);
+  power_watch_start();
+  if (!state) apb.write(REG_PWR_IDLE, pwr_idle_value(24, 0));
+
+  // Distance from the last handshake (power-down) or the request
+  // (self-refresh) to the entry on the frame
+  b = read_line(0, dram_addr(0, 3, 1, 0), 1);
+  wait_burst(b);
+  mark = b.t_done;
+  if (state) begin
+    power_request(1, 0);
+    mark = cycle;
+  end
+  wait_model_power(0, target, 3000, "calibration entry");
+  distance = power_entry_half[0] / HALVES_PER_CYCLE - mark;
+  $display("tb_hbmc: %s on the frame %0d cycles after the %s", entry_kind.name(), distance,
+           state ? "request" : "last handshake");
+  if (state) begin
+    power_request(0, 1);
+    wait_model_power(0, MODEL_ACTIVE, 1000, "SR_EXIT");
+  end
+
+  entered = 0;
+  cancelled = 0;
+  late = 0;
+  for (int offset = -7; offset <= 2; offset++) begin
+    longint from_half;
+    longint arrival;
+    int k;
+    b = read_line(0, dram_addr(0, 3, 1, 1), 1);
+    wait_burst(b);
+    mark = b.t_done;
+    if (state) begin
+      power_request(1, 0);
+      mark = cycle;
+    end
+    from_half = HALVES_PER_CYCLE * (mark - 1);
+
+    // A request submitted at a negedge is on AR from the next cycle
+    while (cycle < mark + distance + offset - 1) @(negedge clk);
+    b = read_line(0, dram_addr(0, 3, 2, 2), 2);
+    arrival = cycle + 1;
+    wait_burst(b);
+    k = decoders[0].find(entry_kind, -1, -1, from_half);
+    if (k >= 0 && decoders[0].log[k].half < HALVES_PER_CYCLE * b.t_first_data) begin
+      entered++;
+      $display("tb_hbmc: AR from cycle %0d, %s at %0d: entered, first R beat after %0d cycles",
+               arrival, entry_kind.name(), decoders[0].log[k].half / HALVES_PER_CYCLE,
+               read_latency_of(b));
+    end else begin
+      cancelled++;
+      $display("tb_hbmc: AR from cycle %0d, %0d before the expected %s: cancelled, %0d cycles",
+               arrival, mark + distance - arrival, entry_kind.name(), read_latency_of(b));
+    end
+
+    // A cancelled request may still be served once the read is done
+    repeat (60) @(posedge clk);
+    if (state && channels[0].power_state() != MODEL_ACTIVE) begin
+      late++;
+      power_request(0, 1);
+      wait_model_power(0, MODEL_ACTIVE, 1000, "SR_EXIT");
+    end
+  end
+  $display("tb_hbmc: %0d entries, %0d cancelled, %0d entered after the read", entered, cancelled,
+           late);
+  if (entered == 0 || cancelled == 0)
+    tb_fail("the sweep did not straddle the entry grant");
+endtask
