@@ -85,6 +85,7 @@ task automatic run_named_test(string name);
     "pwr_self_refresh": test_pwr_self_refresh();
     "pwr_sr_idle": test_pwr_sr_idle();
     "pwr_race": test_pwr_race();
+    "pwr_sr_update": test_pwr_sr_update();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

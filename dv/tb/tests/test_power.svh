@@ -800,3 +800,69 @@ task automatic test_pwr_race();
   if (entered == 0 || cancelled == 0)
     tb_fail("the sweep did not straddle the entry grant");
 endtask
+
+// An update and an ARFM change while channel 0 is in self-refresh
+task automatic test_pwr_sr_update();
+  timing_t t;
+  longint from_half;
+  int srx;
+  int mrs;
+  foreach (channels[c]) begin
+    channels[c].set_device_rfm(1, 1);
+    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 8, 24, 8);
+  end
+  reset_dut();
+  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0008_1808);
+  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 1, 1));
+  init_zeroed(4096);
+  power_watch_start();
+  open_rows(4, 1);
+
+  // Update: RL 18 on channel 0
+  power_request(1, 0);
+  wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+  t = timing_with_latency(18, 8);
+  write_timing_set(t);
+  apb.write(reg_mr(0, 1), t.wl);
+  apb.write(reg_mr(0, 2), t.rl);
+  channels[0].set_timing(t);
+  channel_timing[0] = t;
+  from_half = HALVES_PER_CYCLE * cycle;
+  apb.write(REG_UPDATE, 1);
+  repeat (4) @(posedge clk);
+  wait_status(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "update in self-refresh");
+  srx = decoders[0].find(DEC_SRX, -1, -1, from_half);
+  mrs = decoders[0].find(DEC_MRS, -1, -1, from_half);
+  if (srx < 0 || mrs < 0 || mrs < srx)
+    tb_fail($sformatf("update in self-refresh: SRX at index %0d, first MRS at %0d", srx, mrs));
+  if (channels[0].mr_value(2) != 8'd18)
+    tb_fail($sformatf("MR2 of channel 0 is %0d after the update", channels[0].mr_value(2)));
+  foreach (masters[p]) for (int bank = 0; bank < 4; bank++)
+    void'(read_line(p, dram_addr(p, bank, 1, 0), bank));
+  wait_idle(20_000, "reads after the update");
+  write_timing_set(standard_timing());
+
+  // ARFM change to level A with traffic on the other channels
+  power_request(1, 0);
+  wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+  for (int p = 2; p < NUM_PORTS; p++)
+  for (int n = 0; n < 40; n++)
+  masters[p].submit(make_burst(p, n % 2, n % 4, dram_addr(p, n % 8, 1 + n % 3, n % 4), 0));
+  from_half = HALVES_PER_CYCLE * cycle;
+  apb.write(REG_ARFM, 32'h101);
+  wait_model_power(0, MODEL_ACTIVE, 5000, "ARFM change in self-refresh");
+  for (int p = 0; p < 2; p++)
+  for (int n = 0; n < 20; n++)
+  masters[p].submit(make_burst(p, n % 2, n % 4, dram_addr(p, n % 8, 1 + n % 3, n % 4), 0));
+  repeat (4) @(posedge clk);
+  wait_status(STATUS_ARFM_BUSY, 0, 100_000, "ARFM change");
+  foreach (channels[c])
+    if (channels[c].mr_value(8) [5:4] != 2'd1)
+      tb_fail($sformatf(
+              "channel %0d MR8 ARFM level %0d after the change", c, channels[c].mr_value(8) [5:4]));
+  srx = decoders[0].find(DEC_SRX, -1, -1, from_half);
+  mrs = decoders[0].find(DEC_MRS, -1, -1, from_half);
+  if (srx < 0 || mrs < 0 || mrs < srx)
+    tb_fail($sformatf("ARFM change in self-refresh: SRX at index %0d, first MRS at %0d", srx, mrs));
+  wait_idle(50_000, "traffic across the ARFM change");
+endtask
