@@ -86,6 +86,7 @@ task automatic run_named_test(string name);
     "pwr_sr_idle": test_pwr_sr_idle();
     "pwr_race": test_pwr_race();
     "pwr_sr_update": test_pwr_sr_update();
+    "pwr_reset": test_pwr_reset();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

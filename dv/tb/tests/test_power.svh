@@ -866,3 +866,71 @@ task automatic test_pwr_sr_update();
     tb_fail($sformatf("ARFM change in self-refresh: SRX at index %0d, first MRS at %0d", srx, mrs));
   wait_idle(50_000, "traffic across the ARFM change");
 endtask
+
+// Reset in power-down (+STATE=0) or self-refresh (+STATE=1), requests in
+// the first cycle after it, and power-down working again
+task automatic test_pwr_reset();
+  int state;
+  int hold;
+  axi_burst first[$];
+  bit [31:0] value;
+  bit error;
+  state = 0;
+  void'($value$plusargs("STATE=%d", state));
+  reset_dut();
+  init_zeroed(2048);
+  power_watch_start();
+  set_power_min(8, 40);
+  open_rows(2, 1);
+  if (state) power_request(all_channels(), 0);
+  else apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
+  wait_all_power(state ? MODEL_SELF_REFRESH : MODEL_POWER_DOWN, 3000, "entry before reset");
+  repeat ($urandom_range(30, 5)) @(posedge clk);
+
+  #(CLOCK_PERIOD / 3);
+  rst_n = 1'b0;
+  hold  = $urandom_range(12, 3);
+  for (int n = 0; n < hold; n++) begin
+    @(posedge clk);
+    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
+  end
+  foreach (masters[p]) model.forget(p);
+  foreach (decoders[c]) begin
+    decoders[c].powered_down = 0;
+    decoders[c].self_refresh = 0;
+  end
+  power_pd_min = 4;
+  power_sr_min = 16;
+
+  // Requests presented from the first cycle after the release
+  foreach (masters[p]) begin
+    axi_burst b;
+    b = make_burst(p, 1, 1, 32'h40, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+    b = make_burst(p, 0, 2, 32'h40, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+  end
+  @(negedge clk);
+  rst_n = 1'b1;
+  apb.transfer(0, REG_PWR_STATUS, 0, 0, value, error);
+  if (value != 0 || error)
+    tb_fail($sformatf("PWR_STATUS in the first cycle after reset: %h, PSLVERR %0d", value, error));
+  apb.check(REG_PWR_IDLE, 0, '1, "PWR_IDLE after reset");
+  apb.check(REG_PWR_MIN, PWR_MIN_RESET, '1, "PWR_MIN after reset");
+  foreach (channels[c]) apb.check(reg_pwr_count(c), 0, '1, "PWR_COUNT after reset");
+
+  for (int p = 0; p < NUM_PORTS; p++) model.maps[p].set_default();
+  init_controller(0, 2048);
+  foreach (first[k]) wait_burst(first[k]);
+  foreach (first[k])
+    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
+      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+
+  // Power-down again, left by reads of the lines written after reset
+  apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
+  wait_all_power(MODEL_POWER_DOWN, 3000, "power-down after reset");
+  foreach (masters[p]) void'(read_line(p, 32'h40, 3));
+  wait_idle(20_000, "reads after reset");
+endtask
