@@ -593,13 +593,14 @@ task automatic test_pwr_self_refresh();
   set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
   power_watch_start();
 
-  // Short stay, left by SR_EXIT
+  // Short stay, left by SR_EXIT. RAA is read in self-refresh, because a
+  // refresh may still go out between the request and SRE.
   hammer(0, 5, 8);
-  raa_before = channels[0].raa_count(0, 5);
-  if (raa_before == 0 || raa_before >= 12)
-    tb_fail($sformatf("RAA of the hammered bank is %0d before self-refresh", raa_before));
   power_request(1, 0);
   wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+  raa_before = channels[0].raa_count(0, 5);
+  if (raa_before == 0 || raa_before >= 12)
+    tb_fail($sformatf("RAA of the hammered bank is %0d in self-refresh", raa_before));
   repeat (100) @(posedge clk);
   check_power_status("short self-refresh");
   power_request(0, 1);
@@ -623,11 +624,11 @@ task automatic test_pwr_self_refresh();
   // Long stay, left by a read
   tries = 0;
   while (channels[0].raa_count(0, 5) < 6 && tries++ < 20) hammer(0, 5, 1);
-  raa_before = channels[0].raa_count(0, 5);
-  if (raa_before < 6 || raa_before >= 12)
-    tb_fail($sformatf("RAA of the hammered bank is %0d before the long stay", raa_before));
   power_request(1, 0);
   wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+  raa_before = channels[0].raa_count(0, 5);
+  if (raa_before < 4 || raa_before >= 12)
+    tb_fail($sformatf("RAA of the hammered bank is %0d in the long stay", raa_before));
   debt_at_entry = channels[0].refresh_debt(0, 0);
   repeat (2000) @(posedge clk);
   check_power_status("long self-refresh");
