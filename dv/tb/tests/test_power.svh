@@ -363,11 +363,10 @@ task automatic test_pwr_regs();
   apb.check(REG_PWR_STATUS, 0, '1, "PWR_STATUS");
   foreach (channels[c]) apb.check(reg_pwr_count(c), 0, '1, "PWR_COUNT");
 
-  // Counters of channels the build lacks read 0 or answer PSLVERR
+  // Counters of channels the build lacks
   for (int c = NUM_CHANNELS; c < MAX_CHANNELS; c++) begin
-    apb.transfer(0, reg_pwr_count(c), 0, 0, value, error);
-    if (!error && value != 0)
-      tb_fail($sformatf("PWR_COUNT of absent channel %0d reads %h", c, value));
+    apb.read(reg_pwr_count(c), value, 1);
+    apb.write(reg_pwr_count(c), 0, 1);
   end
 
   // Read-write fields and strobes
@@ -421,9 +420,10 @@ task automatic test_pwr_regs();
     apb.check(addr, 0, '1, "PWR_COUNT after clearing PD_ENTRIES");
   end
 
-  power_request(0, all_channels());
-  apb.check(REG_PWR_CTRL, 0, '1, "PWR_CTRL after an exit request");
+  // Enter and exit in one write passes on only the exit
   apb.write(REG_PWR_IDLE, 0);
+  power_request(all_channels(), all_channels());
+  apb.check(REG_PWR_CTRL, 0, '1, "PWR_CTRL after an exit request");
   wait_all_power(MODEL_ACTIVE, 1000, "SR_EXIT");
   repeat (200) @(posedge clk);
   foreach (channels[c])
