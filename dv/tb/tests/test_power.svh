@@ -676,14 +676,19 @@ task automatic test_pwr_self_refresh();
 endtask
 
 // Self-refresh after SR_IDLE, by way of power-down; refresh falling due in
-// self-refresh does not wake it
+// self-refresh does not wake it. +PARITY=1 has the device check CA parity.
 task automatic test_pwr_sr_idle();
   longint start_half;
   longint stay_start;
   int k;
+  int parity;
+  int aerr;
   axi_burst reads[$];
+  parity = 0;
+  void'($value$plusargs("PARITY=%d", parity));
   reset_dut();
   init_zeroed(4096);
+  if (parity) set_all_timing(standard_timing(), 8'h40);
   power_watch_start();
   start_half = HALVES_PER_CYCLE * cycle;
   apb.write(REG_PWR_IDLE, pwr_idle_value(30, 1));
@@ -714,6 +719,8 @@ task automatic test_pwr_sr_idle();
     $display("tb_hbmc: read arriving in self-refresh on port %0d, AR handshake to first R beat %0d cycles",
              reads[n].port, read_latency_of(reads[n]));
   for (int c = 1; c < NUM_CHANNELS - 1; c++) check_quiet_exits(c, start_half);
+  err_count(EVT_AERR, aerr);
+  if (aerr != 0) tb_fail($sformatf("AERR count %0d", aerr));
 endtask
 
 // A read arriving around the PDE or SRE grant (+STATE=0 power-down, 1
