@@ -146,6 +146,14 @@ function automatic longint last_work_cycle(int c, longint before_half);
   return decoders[c].log[last_work_index(c, before_half)].half / HALVES_PER_CYCLE;
 endfunction
 
+function automatic longint last_traffic_cycle(int c, longint before_half);
+  for (int k = decoders[c].log.size() - 1; k >= 0; k--)
+  if (decoders[c].log[k].kind inside {DEC_ACT, DEC_RD, DEC_WR, DEC_MRS} &&
+      decoders[c].log[k].half < before_half)
+    return decoders[c].log[k].half / HALVES_PER_CYCLE;
+  return 0;
+endfunction
+
 function automatic longint last_exit_half(int c);
   int k;
   k = find_last(c, DEC_SRX, ALL_TIME);
@@ -169,19 +177,22 @@ function automatic int count_rfm(int c, int pc, longint from_half, longint to_ha
       count_kind(c, DEC_RFMAB, pc, from_half, to_half);
 endfunction
 
-// An entry is preceded by the idle time it was programmed with: the idle
-// count starts after the last AXI handshake of the channel's ports and after
-// the grant of its last command, which is on the frame two cycles later
+// An entry is preceded by the idle time it was programmed with. The idle
+// time starts after the last AXI handshake of the channel's ports and after
+// the grant of its last queue or MRS command, which is on the frame two
+// cycles later. A refresh delays the entry but does not restart the idle time.
 function automatic void check_entry_time(int c, int k, int idle_cycles, string what);
   longint entry;
   longint work;
+  longint traffic;
   longint axi;
   longint earliest;
   longint latest;
   entry = decoders[c].log[k].half / HALVES_PER_CYCLE;
   work = last_work_cycle(c, decoders[c].log[k].half);
+  traffic = last_traffic_cycle(c, decoders[c].log[k].half);
   axi = port_activity(c);
-  earliest = ((work - 2 > axi) ? work - 2 : axi) + idle_cycles;
+  earliest = ((traffic - 2 > axi) ? traffic - 2 : axi) + idle_cycles;
   latest = ((work > axi) ? work : axi) + idle_cycles + ENTRY_SLACK;
 
   // The specification leaves open whether an entry waits for tRFC
@@ -189,10 +200,11 @@ function automatic void check_entry_time(int c, int k, int idle_cycles, string w
     latest += channel_timing[c].rfcab / CK_PER_CYCLE + 1;
   if (entry < earliest || entry > latest)
     tb_fail($sformatf(
-            "channel %0d: %s at cycle %0d, last command at %0d, last handshake at %0d, idle time %0d",
+            "channel %0d: %s at cycle %0d, last traffic at %0d, last command at %0d, last handshake at %0d, idle time %0d",
             c,
             what,
             entry,
+            traffic,
             work,
             axi,
             idle_cycles
