@@ -75,7 +75,7 @@ function automatic void check_power_command(int c, cmd_entry_t e);
       power_entry_half[c] = e.half;
     end
     DEC_PDX, DEC_SRX: begin
-      stay  = int'((e.half - power_entry_half[c]) / HALVES_PER_CYCLE);
+      stay  = int'(e.half / HALVES_PER_CYCLE - power_entry_half[c] / HALVES_PER_CYCLE);
       least = (e.kind == DEC_PDX) ? power_pd_min : power_sr_min;
       if (stay < least)
         tb_fail($sformatf(
@@ -907,18 +907,19 @@ task automatic test_pwr_reset();
   wait_all_power(state ? MODEL_SELF_REFRESH : MODEL_POWER_DOWN, 3000, "entry before reset");
   repeat ($urandom_range(30, 5)) @(posedge clk);
 
+  // The bus carries RNOP in reset, which the decoders must not read as an exit
   #(CLOCK_PERIOD / 3);
   rst_n = 1'b0;
-  hold  = $urandom_range(12, 3);
+  foreach (decoders[c]) begin
+    decoders[c].powered_down = 0;
+    decoders[c].self_refresh = 0;
+  end
+  hold = $urandom_range(12, 3);
   for (int n = 0; n < hold; n++) begin
     @(posedge clk);
     if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
   end
   foreach (masters[p]) model.forget(p);
-  foreach (decoders[c]) begin
-    decoders[c].powered_down = 0;
-    decoders[c].self_refresh = 0;
-  end
   power_pd_min = 4;
   power_sr_min = 16;
 
