@@ -87,6 +87,7 @@ task automatic run_named_test(string name);
     "pwr_race": test_pwr_race();
     "pwr_sr_update": test_pwr_sr_update();
     "pwr_reset": test_pwr_reset();
+    "pwr_raasrf_edge": test_pwr_raasrf_edge();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -955,3 +955,75 @@ task automatic test_pwr_reset();
   foreach (masters[p]) void'(read_line(p, 32'h40, 3));
   wait_idle(20_000, "reads after reset");
 endtask
+
+// Self-refresh stays swept a cycle at a time across tRAASRF (RAASRF 1). The
+// controller clears its RAA count after a stay of at least (1024 + 2) / 3
+// cycles between the SRE and SRX grants, which the frame shows as the same
+// distance. Eight ACT after the exit then need an RFM exactly when the
+// controller kept its count, and the device checks RAAMMT throughout.
+task automatic test_pwr_raasrf_edge();
+  int least_stay;
+  int delay;
+  int tries;
+  int kept;
+  int cleared;
+  foreach (channels[c]) begin
+    channels[c].set_device_rfm(1, 0);
+    channels[c].set_raasrf(1024);
+    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
+  end
+  reset_dut();
+  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
+  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
+  apb.write(REG_RAASRF, 1);
+  init_zeroed(4096);
+  power_watch_start();
+  least_stay = (1024 + 2 + CK_PER_CYCLE - 1) / CK_PER_CYCLE;
+  delay = 330;
+  kept = 0;
+  cleared = 0;
+  for (int n = 0; n < 9; n++) begin
+    longint entry_half;
+    longint exit_half;
+    int stay;
+    int raa_in;
+    int rfm;
+    bit device_cleared;
+
+    // RAA of bank 5 between 8 and RAAMMT
+    tries = 0;
+    while (channels[0].raa_count(0, 5) < 8 && tries++ < 30) hammer(0, 5, 1);
+    power_request(1, 0);
+    wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+    entry_half = power_entry_half[0];
+    raa_in = channels[0].raa_count(0, 5);
+    repeat (delay) @(posedge clk);
+    power_request(0, 1);
+    wait_model_power(0, MODEL_ACTIVE, 1000, "SR_EXIT");
+    device_cleared = (channels[0].raa_count(0, 5) == 0);
+    exit_half = last_exit_half(0);
+    stay = int'(exit_half / HALVES_PER_CYCLE - entry_half / HALVES_PER_CYCLE);
+
+    hammer(0, 5, 8);
+    repeat (60) @(posedge clk);
+    rfm = count_rfm(0, 0, exit_half, ALL_TIME);
+    $display("tb_hbmc: stay %0d cycles (%0d CK on the pins), RAA %0d, device %s, %0d RFM after", stay,
+             (exit_half - entry_half) / 2, raa_in, device_cleared ? "cleared" : "kept", rfm);
+    // A refresh may take one off on the way in and one during the ACT
+    if (raa_in < 6) tb_fail($sformatf("RAA only %0d in self-refresh", raa_in));
+    if ((rfm == 0) != (stay >= least_stay))
+      tb_fail($sformatf(
+              "stay of %0d cycles: %0d RFM after eight ACT, RAA %s expected",
+              stay,
+              rfm,
+              (stay >= least_stay) ? "cleared" : "kept"
+              ));
+    if (stay >= least_stay) cleared++;
+    else kept++;
+
+    // The first stay sets the delay for the rest: least_stay - 4 to + 3
+    if (n == 0) delay += least_stay - 4 - stay;
+    else delay++;
+  end
+  if (kept == 0 || cleared == 0) tb_fail("the sweep did not straddle tRAASRF");
+endtask
