@@ -88,6 +88,7 @@ task automatic run_named_test(string name);
     "pwr_sr_update": test_pwr_sr_update();
     "pwr_reset": test_pwr_reset();
     "pwr_raasrf_edge": test_pwr_raasrf_edge();
+    "pwr_train_wake": test_pwr_train_wake();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

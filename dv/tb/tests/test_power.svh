@@ -1027,3 +1027,96 @@ task automatic test_pwr_raasrf_edge();
   end
   if (kept == 0 || cleared == 0) tb_fail("the sweep did not straddle tRAASRF");
 endtask
+
+// A WDQS-to-CK alignment requested in self-refresh waits for the exit, and
+// one requested in power-down wakes the channel
+localparam bit [15:0] REG_TRAIN_CTRL = 16'h09C;
+localparam bit [15:0] REG_TRAIN_STATUS = 16'h0A0;
+localparam bit [15:0] REG_WDQS_SWEEP = 16'h0A4;
+
+// Waits for an alignment's two MR8 writes, WDQS2CK set and cleared
+task automatic wait_alignment(int c, longint from_half, int max_cycles, string what);
+  int waited;
+  int writes;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+    writes = 0;
+    foreach (decoders[c].log[k])
+    if (decoders[c].log[k].kind == DEC_MRS && decoders[c].log[k].mr_addr == 8 &&
+        decoders[c].log[k].half >= from_half)
+      writes++;
+  end while (writes < 2 && waited < max_cycles);
+  if (writes < 2) tb_fail($sformatf("%s: %0d MR8 writes after %0d cycles", what, writes, waited));
+  wait_status_bits(REG_TRAIN_STATUS, 32'(1) << c, max_cycles, what);
+endtask
+
+function automatic int find_mr8_write(int c, longint from_half);
+  for (int k = 0; k < decoders[c].log.size(); k++)
+  if (decoders[c].log[k].kind == DEC_MRS && decoders[c].log[k].mr_addr == 8 &&
+      decoders[c].log[k].half >= from_half)
+    return k;
+  return -1;
+endfunction
+
+task automatic test_pwr_train_wake();
+  longint from_half;
+  int exit_index;
+  int mrs_index;
+  bit [31:0] status;
+  reset_dut();
+  init_zeroed(1024);
+  power_watch_start();
+  apb.write(REG_WDQS_SWEEP, 32'h0020_FF00);
+
+  // Self-refresh: the request waits
+  power_request(1, 0);
+  wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
+  from_half = HALVES_PER_CYCLE * cycle;
+  apb.write(REG_TRAIN_CTRL, 1);
+  repeat (300) @(posedge clk);
+  if (decoders[0].find(DEC_SRX, -1, -1, from_half) >= 0)
+    tb_fail("an alignment request took channel 0 out of self-refresh");
+  check_power_status("alignment waiting in self-refresh");
+  power_request(0, 1);
+  wait_model_power(0, MODEL_ACTIVE, 1000, "SR_EXIT");
+  wait_alignment(0, from_half, 20_000, "alignment after self-refresh");
+  exit_index = decoders[0].find(DEC_SRX, -1, -1, from_half);
+  mrs_index = find_mr8_write(0, from_half);
+  if (mrs_index < 0 || mrs_index < exit_index)
+    tb_fail($sformatf("alignment after self-refresh: SRX at index %0d, MR8 write at %0d",
+                      exit_index, mrs_index));
+
+  // Power-down: the request wakes the channel
+  apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
+  wait_model_power(0, MODEL_POWER_DOWN, 3000, "power-down entry");
+  from_half = HALVES_PER_CYCLE * cycle;
+  apb.write(REG_TRAIN_CTRL, 1);
+  wait_alignment(0, from_half, 20_000, "alignment from power-down");
+  exit_index = decoders[0].find(DEC_PDX, -1, -1, from_half);
+  mrs_index = find_mr8_write(0, from_half);
+  if (exit_index < 0 || mrs_index < 0 || mrs_index < exit_index)
+    tb_fail($sformatf("alignment from power-down: PDX at index %0d, MR8 write at %0d", exit_index,
+                      mrs_index));
+  apb.read(REG_TRAIN_STATUS, status);
+  $display("tb_hbmc: TRAIN_STATUS %h after both alignments", status);
+  if (status[16+:2] != 0) tb_fail("the alignment found no edge");
+endtask
+
+// Polls a register until the masked bits read 0
+task automatic wait_status_bits(bit [15:0] addr, bit [31:0] mask, int max_cycles, string what);
+  bit [31:0] value;
+  int waited;
+  waited = 0;
+  forever begin
+    apb.read(addr, value);
+    if ((value & mask) == 0) break;
+    repeat (16) @(posedge clk);
+    waited += 18;
+    if (waited > max_cycles) begin
+      tb_fail($sformatf("%s: register %h reads %h after %0d cycles", what, addr, value, waited));
+      break;
+    end
+  end
+endtask
