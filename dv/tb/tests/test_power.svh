@@ -512,7 +512,8 @@ task automatic test_pwr_down();
            count_kind(0, DEC_PDX, -1, start_half, ALL_TIME), channels[0].mr_value(0));
 endtask
 
-// A long idle time in power-down with refresh falling due every 500 cycles
+// A long idle time in power-down with refresh falling due every 500 cycles,
+// in REFab mode or with +PER_BANK=1 in REFpb mode
 task automatic test_pwr_down_refresh();
   longint start_half;
   longint cleared[NUM_CHANNELS];
@@ -520,7 +521,11 @@ task automatic test_pwr_down_refresh();
   int alarms;
   int refi_cycles;
   int windows;
+  int per_bank;
+  per_bank = 0;
+  void'($value$plusargs("PER_BANK=%d", per_bank));
   reset_dut();
+  if (per_bank) apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
   init_zeroed(4096);
   set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
   refi_cycles = SHORT_REFI / CK_PER_CYCLE;
@@ -543,12 +548,14 @@ task automatic test_pwr_down_refresh();
     longint down;
     longint entered;
     bit in_pd;
-    refreshes = count_kind(c, DEC_REFAB, 0, start_half, ALL_TIME);
+    refreshes = count_kind(c, DEC_REFAB, 0, start_half, ALL_TIME) +
+        count_kind(c, DEC_REFPB, 0, start_half, ALL_TIME) / banks_per_pc();
     exits = count_kind(c, DEC_PDX, -1, start_half, ALL_TIME);
     check_quiet_exits(c, start_half);
     // At most eight postponed, and one more for the phase of the two timers
     if (refreshes < windows - 9)
-      tb_fail($sformatf("channel %0d: %0d REFab on PC0 in %0d tREFI", c, refreshes, windows));
+      tb_fail($sformatf(
+              "channel %0d: %0d REFab equivalents on PC0 in %0d tREFI", c, refreshes, windows));
     if (exits < 2)
       tb_fail($sformatf("channel %0d: %0d exits from power-down in %0d tREFI", c, exits, windows));
 
@@ -569,7 +576,7 @@ task automatic test_pwr_down_refresh();
       end
     end
     if (in_pd) down += HALVES_PER_CYCLE * cycle - entered;
-    $display("tb_hbmc: channel %0d: %0d REFab on PC0, %0d exits, %0d%% of %0d cycles in power-down",
+    $display("tb_hbmc: channel %0d: %0d REFab equivalents on PC0, %0d exits, %0d%% of %0d cycles in power-down",
              c, refreshes, exits, 100 * down / (HALVES_PER_CYCLE * cycle - start_half),
              cycle - start_half / HALVES_PER_CYCLE);
   end
