@@ -512,8 +512,9 @@ task automatic test_pwr_down();
            count_kind(0, DEC_PDX, -1, start_half, ALL_TIME), channels[0].mr_value(0));
 endtask
 
-// A long idle time in power-down with refresh falling due every 500 cycles,
-// in REFab mode or with +PER_BANK=1 in REFpb mode
+// A long idle time in power-down with refresh falling due every tREFI,
+// in REFab mode or with +PER_BANK=1 in REFpb mode. Four SIDs of REFpb need
+// 128 tRREFD per tREFI, so the REFpb runs take +REFI=3000.
 task automatic test_pwr_down_refresh();
   longint start_half;
   longint cleared[NUM_CHANNELS];
@@ -522,13 +523,16 @@ task automatic test_pwr_down_refresh();
   int refi_cycles;
   int windows;
   int per_bank;
+  int refi;
   per_bank = 0;
+  refi = SHORT_REFI;
   void'($value$plusargs("PER_BANK=%d", per_bank));
+  void'($value$plusargs("REFI=%d", refi));
   reset_dut();
   if (per_bank) apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
   init_zeroed(4096);
-  set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
-  refi_cycles = SHORT_REFI / CK_PER_CYCLE;
+  set_all_timing(refresh_timing(refi), 8'h00);
+  refi_cycles = refi / CK_PER_CYCLE;
   windows = 12;
   power_watch_start();
   apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
