@@ -215,7 +215,7 @@ endfunction
 function automatic void check_quiet_exits(int c, longint from_half);
   for (int k = 0; k + 1 < decoders[c].log.size(); k++) begin
     cmd_entry_t e;
-    cmd_kind_e next;
+    cmd_kind_e  next;
     e = decoders[c].log[k];
     if (e.half < from_half || !(e.kind inside {DEC_PDX, DEC_SRX})) continue;
     next = decoders[c].log[k+1].kind;
@@ -336,8 +336,8 @@ endtask
 
 // One full line on every port in each of the first banks, leaving rows open
 task automatic open_rows(int banks, int row);
-  foreach (masters[p]) for (int bank = 0; bank < banks; bank++)
-    void'(write_line(p, dram_addr(p, bank, row, 0), bank));
+  foreach (masters[p])
+    for (int bank = 0; bank < banks; bank++) void'(write_line(p, dram_addr(p, bank, row, 0), bank));
   wait_idle(20_000, "writes that open rows");
 endtask
 
@@ -418,11 +418,11 @@ task automatic test_pwr_regs();
     int sr;
     bit [15:0] addr;
     addr = reg_pwr_count(c);
-    pd = count_kind(c, DEC_PDE, -1, 0, ALL_TIME);
-    sr = count_kind(c, DEC_SRE, -1, 0, ALL_TIME);
+    pd   = count_kind(c, DEC_PDE, -1, 0, ALL_TIME);
+    sr   = count_kind(c, DEC_SRE, -1, 0, ALL_TIME);
     if (pd == 0 || sr != 1)
-      tb_fail($sformatf("channel %0d: %0d PDE and %0d SRE on the frame, want some and one", c, pd,
-                        sr));
+      tb_fail($sformatf(
+              "channel %0d: %0d PDE and %0d SRE on the frame, want some and one", c, pd, sr));
     apb.check(addr, {16'(sr), 16'(pd)}, '1, "PWR_COUNT after the entries");
     apb.transfer(1, addr, 32'hFFFF_FFFF, 4'b0000, value, error);
     apb.check(addr, {16'(sr), 16'(pd)}, '1, "PWR_COUNT after a write without strobes");
@@ -471,8 +471,11 @@ task automatic test_pwr_down();
     if (k < 0) continue;
     check_entry_time(c, k, pd_idle, "PDE");
     for (int pc = 0; pc < 2; pc++)
-    if (count_kind(c, DEC_PREAB, pc, start_half, decoders[c].log[k].half) +
-            count_kind(c, DEC_PREPB, pc, start_half, decoders[c].log[k].half) == 0)
+    if (count_kind(
+            c, DEC_PREAB, pc, start_half, decoders[c].log[k].half
+        ) + count_kind(
+            c, DEC_PREPB, pc, start_half, decoders[c].log[k].half
+        ) == 0)
       tb_fail($sformatf("channel %0d: no precharge of PC%0d before the PDE", c, pc));
   end
   start_half = HALVES_PER_CYCLE * cycle;
@@ -488,7 +491,9 @@ task automatic test_pwr_down();
   else
     $display(
         "tb_hbmc: read arriving in power-down, AR handshake to first R beat %0d cycles, PDX at cycle %0d, AR at %0d",
-        read_latency_of(b),
+        read_latency_of(
+            b
+        ),
         decoders[0].log[k].half / HALVES_PER_CYCLE,
         b.t_addr
     );
@@ -498,7 +503,8 @@ task automatic test_pwr_down();
   entry_half = power_entry_half[0];
   b = write_line(1, dram_addr(1, 6, 3, 1), 6);
   wait_burst(b);
-  if (decoders[0].find(DEC_PDX, -1, -1, entry_half) < 0) tb_fail("no PDX on channel 0 for the write");
+  if (decoders[0].find(DEC_PDX, -1, -1, entry_half) < 0)
+    tb_fail("no PDX on channel 0 for the write");
   wait_model_power(0, MODEL_POWER_DOWN, 2000, "power-down after the write");
   b = read_line(1, dram_addr(1, 6, 3, 1), 7);
   wait_burst(b);
@@ -507,9 +513,9 @@ task automatic test_pwr_down();
   for (int c = 1; c < NUM_CHANNELS; c++) check_quiet_exits(c, start_half);
   err_count(EVT_AERR, aerr);
   if (aerr != 0) tb_fail($sformatf("AERR count %0d", aerr));
-  $display("tb_hbmc: CA parity %s, %0d PDE and %0d PDX on channel 0, MR0 %h", parity ? "on" : "off",
-           count_kind(0, DEC_PDE, -1, start_half, ALL_TIME),
-           count_kind(0, DEC_PDX, -1, start_half, ALL_TIME), channels[0].mr_value(0));
+  $display("tb_hbmc: CA parity %s, %0d PDE and %0d PDX on channel 0, MR0 %h",
+           parity ? "on" : "off", count_kind(0, DEC_PDE, -1, start_half, ALL_TIME), count_kind(
+           0, DEC_PDX, -1, start_half, ALL_TIME), channels[0].mr_value(0));
 endtask
 
 // A long idle time in power-down with refresh falling due every tREFI,
@@ -576,13 +582,14 @@ task automatic test_pwr_down_refresh();
         in_pd = 0;
       end else if (e.kind == DEC_PDE) begin
         entered = e.half;
-        in_pd = 1;
+        in_pd   = 1;
       end
     end
     if (in_pd) down += HALVES_PER_CYCLE * cycle - entered;
-    $display("tb_hbmc: channel %0d: %0d REFab equivalents on PC0, %0d exits, %0d%% of %0d cycles in power-down",
-             c, refreshes, exits, 100 * down / (HALVES_PER_CYCLE * cycle - start_half),
-             cycle - start_half / HALVES_PER_CYCLE);
+    $display(
+        "tb_hbmc: channel %0d: %0d REFab equivalents on PC0, %0d exits, %0d%% of %0d cycles in power-down",
+        c, refreshes, exits, 100 * down / (HALVES_PER_CYCLE * cycle - start_half),
+        cycle - start_half / HALVES_PER_CYCLE);
   end
   err_count(EVT_REFRESH_ALARM, alarms);
   $display("tb_hbmc: largest refresh debt %0d", worst);
@@ -630,7 +637,7 @@ task automatic test_pwr_self_refresh();
   wait_model_power(0, MODEL_ACTIVE, 1000, "SR_EXIT");
   raa_after = channels[0].raa_count(0, 5);
   exit_half = last_exit_half(0);
-  stay_ck = int'((exit_half - power_entry_half[0]) / 2);
+  stay_ck   = int'((exit_half - power_entry_half[0]) / 2);
   $display("tb_hbmc: short self-refresh of %0d CK, RAA %0d before and %0d after", stay_ck,
            raa_before, raa_after);
   if (stay_ck >= 1024) tb_fail($sformatf("short self-refresh lasted %0d CK", stay_ck));
@@ -640,9 +647,8 @@ task automatic test_pwr_self_refresh();
   // device needs an RFM first
   start_half = exit_half;
   hammer(0, 5, 8);
-  $display("tb_hbmc: %0d RFM on PC0 after the short stay, RAA now %0d", count_rfm(0, 0, start_half,
-                                                                                  ALL_TIME),
-           channels[0].raa_count(0, 5));
+  $display("tb_hbmc: %0d RFM on PC0 after the short stay, RAA now %0d", count_rfm(
+           0, 0, start_half, ALL_TIME), channels[0].raa_count(0, 5));
 
   // Long stay, left by a read
   tries = 0;
@@ -663,12 +669,13 @@ task automatic test_pwr_self_refresh();
   raa_after = channels[0].raa_count(0, 5);
   wait_burst(b);
   exit_half = last_exit_half(0);
-  stay_ck = int'((exit_half - power_entry_half[0]) / 2);
+  stay_ck   = int'((exit_half - power_entry_half[0]) / 2);
   $display(
       "tb_hbmc: read arriving in self-refresh, AR handshake to first R beat %0d cycles, stay %0d CK",
       read_latency_of(b), stay_ck);
-  $display("tb_hbmc: long self-refresh, RAA %0d before and %0d after, debt %0d at entry and %0d at exit",
-           raa_before, raa_after, debt_at_entry, channels[0].refresh_debt(0, 0));
+  $display(
+      "tb_hbmc: long self-refresh, RAA %0d before and %0d after, debt %0d at entry and %0d at exit",
+      raa_before, raa_after, debt_at_entry, channels[0].refresh_debt(0, 0));
   if (stay_ck < 1024) tb_fail($sformatf("long self-refresh lasted only %0d CK", stay_ck));
   if (raa_after != 0) tb_fail("RAA not cleared by a stay longer than tRAASRF");
 
@@ -676,9 +683,10 @@ task automatic test_pwr_self_refresh();
   hammer(0, 5, 10);
   rfm_after = count_rfm(0, 0, exit_half, ALL_TIME);
   if (rfm_after != 0)
-    tb_fail($sformatf(
-            "%0d RFM on PC0 after the long stay, device RAA %0d", rfm_after, channels[0].raa_count(
-            0, 5)));
+    tb_fail(
+        $sformatf(
+        "%0d RFM on PC0 after the long stay, device RAA %0d", rfm_after, channels[0].raa_count(0, 5)
+        ));
 
   // Debt frozen across the stay: two tREFI after the exit add at most two
   // REFab to what was owed, plus one for the phase of the two timers. The
@@ -739,8 +747,13 @@ task automatic test_pwr_sr_idle();
   reads.push_back(read_line(NUM_PORTS - 1, dram_addr(NUM_PORTS - 1, 0, 1, 0), 1));
   foreach (reads[n]) wait_burst(reads[n]);
   foreach (reads[n])
-    $display("tb_hbmc: read arriving in self-refresh on port %0d, AR handshake to first R beat %0d cycles",
-             reads[n].port, read_latency_of(reads[n]));
+    $display(
+        "tb_hbmc: read arriving in self-refresh on port %0d, AR handshake to first R beat %0d cycles",
+        reads[n].port,
+        read_latency_of(
+            reads[n]
+        )
+    );
   for (int c = 1; c < NUM_CHANNELS - 1; c++) check_quiet_exits(c, start_half);
   err_count(EVT_AERR, aerr);
   if (aerr != 0) tb_fail($sformatf("AERR count %0d", aerr));
@@ -828,8 +841,7 @@ task automatic test_pwr_race();
   end
   $display("tb_hbmc: %0d entries, %0d cancelled, %0d entered after the read", entered, cancelled,
            late);
-  if (entered == 0 || cancelled == 0)
-    tb_fail("the sweep did not straddle the entry grant");
+  if (entered == 0 || cancelled == 0) tb_fail("the sweep did not straddle the entry grant");
 endtask
 
 // An update and an ARFM change while channel 0 is in self-refresh
@@ -868,8 +880,8 @@ task automatic test_pwr_sr_update();
     tb_fail($sformatf("update in self-refresh: SRX at index %0d, first MRS at %0d", srx, mrs));
   if (channels[0].mr_value(2) != 8'd18)
     tb_fail($sformatf("MR2 of channel 0 is %0d after the update", channels[0].mr_value(2)));
-  foreach (masters[p]) for (int bank = 0; bank < 4; bank++)
-    void'(read_line(p, dram_addr(p, bank, 1, 0), bank));
+  foreach (masters[p])
+    for (int bank = 0; bank < 4; bank++) void'(read_line(p, dram_addr(p, bank, 1, 0), bank));
   wait_idle(20_000, "reads after the update");
   write_timing_set(standard_timing());
 
@@ -877,14 +889,14 @@ task automatic test_pwr_sr_update();
   power_request(1, 0);
   wait_model_power(0, MODEL_SELF_REFRESH, 3000, "self-refresh entry");
   for (int p = 2; p < NUM_PORTS; p++)
-  for (int n = 0; n < 40; n++)
-  masters[p].submit(make_burst(p, n % 2, n % 4, dram_addr(p, n % 8, 1 + n % 3, n % 4), 0));
+    for (int n = 0; n < 40; n++)
+      masters[p].submit(make_burst(p, n % 2, n % 4, dram_addr(p, n % 8, 1 + n % 3, n % 4), 0));
   from_half = HALVES_PER_CYCLE * cycle;
   apb.write(REG_ARFM, 32'h101);
   wait_model_power(0, MODEL_ACTIVE, 5000, "ARFM change in self-refresh");
   for (int p = 0; p < 2; p++)
-  for (int n = 0; n < 20; n++)
-  masters[p].submit(make_burst(p, n % 2, n % 4, dram_addr(p, n % 8, 1 + n % 3, n % 4), 0));
+    for (int n = 0; n < 20; n++)
+      masters[p].submit(make_burst(p, n % 2, n % 4, dram_addr(p, n % 8, 1 + n % 3, n % 4), 0));
   repeat (4) @(posedge clk);
   wait_status(STATUS_ARFM_BUSY, 0, 100_000, "ARFM change");
   foreach (channels[c])
@@ -1018,8 +1030,8 @@ task automatic test_pwr_raasrf_edge();
     hammer(0, 5, 8);
     repeat (60) @(posedge clk);
     rfm = count_rfm(0, 0, exit_half, ALL_TIME);
-    $display("tb_hbmc: stay %0d cycles (%0d CK on the pins), RAA %0d, device %s, %0d RFM after", stay,
-             (exit_half - entry_half) / 2, raa_in, device_cleared ? "cleared" : "kept", rfm);
+    $display("tb_hbmc: stay %0d cycles (%0d CK on the pins), RAA %0d, device %s, %0d RFM after",
+             stay, (exit_half - entry_half) / 2, raa_in, device_cleared ? "cleared" : "kept", rfm);
     // A refresh may take one off on the way in and one during the ACT
     if (raa_in < 6) tb_fail($sformatf("RAA only %0d in self-refresh", raa_in));
     if ((rfm == 0) != (stay >= least_stay))
@@ -1094,10 +1106,11 @@ task automatic test_pwr_train_wake();
   wait_model_power(0, MODEL_ACTIVE, 1000, "SR_EXIT");
   wait_alignment(0, from_half, 20_000, "alignment after self-refresh");
   exit_index = decoders[0].find(DEC_SRX, -1, -1, from_half);
-  mrs_index = find_mr8_write(0, from_half);
+  mrs_index  = find_mr8_write(0, from_half);
   if (mrs_index < 0 || mrs_index < exit_index)
-    tb_fail($sformatf("alignment after self-refresh: SRX at index %0d, MR8 write at %0d",
-                      exit_index, mrs_index));
+    tb_fail(
+        $sformatf(
+        "alignment after self-refresh: SRX at index %0d, MR8 write at %0d", exit_index, mrs_index));
 
   // Power-down: the request wakes the channel
   apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
@@ -1106,10 +1119,11 @@ task automatic test_pwr_train_wake();
   apb.write(REG_TRAIN_CTRL, 1);
   wait_alignment(0, from_half, 20_000, "alignment from power-down");
   exit_index = decoders[0].find(DEC_PDX, -1, -1, from_half);
-  mrs_index = find_mr8_write(0, from_half);
+  mrs_index  = find_mr8_write(0, from_half);
   if (exit_index < 0 || mrs_index < 0 || mrs_index < exit_index)
-    tb_fail($sformatf("alignment from power-down: PDX at index %0d, MR8 write at %0d", exit_index,
-                      mrs_index));
+    tb_fail($sformatf(
+            "alignment from power-down: PDX at index %0d, MR8 write at %0d", exit_index, mrs_index
+            ));
   apb.read(REG_TRAIN_STATUS, status);
   $display("tb_hbmc: TRAIN_STATUS %h after both alignments", status);
   if (status[16+:2] != 0) tb_fail("the alignment found no edge");
