@@ -79,6 +79,16 @@ task automatic run_named_test(string name);
     "refresh_debt": test_refresh_debt();
     "raa_rfm": test_raa_rfm();
     "arfm_change": test_arfm_change();
+    "pwr_regs": test_pwr_regs();
+    "pwr_down": test_pwr_down();
+    "pwr_down_refresh": test_pwr_down_refresh();
+    "pwr_self_refresh": test_pwr_self_refresh();
+    "pwr_sr_idle": test_pwr_sr_idle();
+    "pwr_race": test_pwr_race();
+    "pwr_sr_update": test_pwr_sr_update();
+    "pwr_reset": test_pwr_reset();
+    "pwr_raasrf_edge": test_pwr_raasrf_edge();
+    "pwr_train_wake": test_pwr_train_wake();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
