@@ -129,12 +129,128 @@ Second reading of the plan
      - The write eye of a group passes at codes 10 to 30 and the read eye at 24 to 50. Sweeping both codes together passes only at 24 to 30 and puts both codes at 27, three steps from an edge of each eye. Eyes that do not overlap fail training on a good link.
      - high
      - The read and write codes are swept one direction at a time, the other held at a passing code found first. The channel model has separate read and write eyes per group.
-     - ``model_deskew`` (model side only); training is not built yet
+     - ``model_deskew``; ``train_eye_example``, ``top_train_deskew_example_*``
    * - S5
      - After power-up the DRAM holds random bits. About 87% of random 34-symbol words are uncorrectable, so most partial writes to never-written lines answer SLVERR and drop their data.
      - high
      - Initialization can fill the configured capacity with zero lines, which are valid codewords, before host requests are inserted, with a done status bit. The channel model starts from random storage.
      - ``axi_fill_*``, ``recfg_init``; ``top_rmw_fill_*``, ``top_rmw_nofill_*``
+
+Review of the training and power plan
+-------------------------------------
+
+The training and power-state rules were reviewed in the same way before their
+RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The alignment starts on the Late side of the false Late-to-Early transition. A noisy step there reads Early and the next Late, and the code locks about half a CK from the real edge with success reported.
+     - high
+     - Not fixed in logic. The specification requires LOW to lie on the Early side within half a CK of the edge, and an edge needs an Early step before it; a first step that reads Late fails. Listed in the README.
+     - ``train_wdqs_noise``; ``top_train_wdqs_fail_*``
+   * - T2
+     - STEP or COARSE of 0, or HIGH at 0xFF with an 8-bit code, never ends a sweep, so the channel stays quiesced.
+     - high
+     - A step of 0 counts as 1, and code sums carry past 255, so every sweep ends.
+     - ``train_steps_zero``; ``top_train_zero_steps_*``
+   * - T3
+     - Training at initialization starts after the ports open, so queued host writes go out on untrained codes.
+     - high
+     - Reconfiguration keeps the ports closed and INIT_DONE low until the training at initialization has reported.
+     - ``recfg_train_race``, ``train_requests``; ``top_train_at_init_*``
+   * - T4
+     - With DBIac on, patterns A and B put constant levels on the DQ pins and only the DBI pins toggle, so groups are centred on other groups' eyes.
+     - high
+     - Deskew requires read and write DBI off. A request with DBI on fails at once and periodic sweeps do not start. Listed in the README.
+     - ``train_dbi_refused``
+   * - T5
+     - Sweep codes reach the PHY while the PC's last host write and read bursts are still on the pins, so the write is stored wrong and the read is poisoned.
+     - high
+     - Sweep codes are applied only when the PC's queue is empty and its write and read data paths are idle; the register codes return after the window's own bursts.
+     - ``a_codes_after_idle`` in the training checker; ``top_train_deskew_periodic_*``
+   * - T6
+     - Every deskew sweep logs DERR events from off-eye writes and raises the interrupt.
+     - medium
+     - DERR of frames sent on sweep codes and during an alignment is masked before the register block.
+     - ``train_dpar``; ``top_train_deskew_dpar_*``
+   * - T7
+     - The alignment rule read both as taking and as failing a first step that reads Late.
+     - low
+     - A first step that reads Late is a failure.
+     - ``top_train_wdqs_fail_*``
+   * - T8
+     - One code with SETTLE and SAMPLES 0 stops WDQS after 6 pulses, below the chapter's 8.
+     - low
+     - WDQS runs at least three cycles (18 pulses).
+     - ``train_wdqs``; ``top_train_wdqs_*``
+   * - T9
+     - WDQS_BUSY falls while late DERR samples are still in the PHY path, so they are logged.
+     - low
+     - WDQS_BUSY stays high for SETTLE cycles after the MR8 clear is acknowledged.
+     - ``train_wdqs``
+   * - T10
+     - A window that reaches DESKEW_LENGTH with reads in flight runs past the limit.
+     - low
+     - The window stops issuing while its close-out still fits, so DESKEW_LENGTH is a strict bound; the checker asserts it.
+     - ``train_limits``, ``train_limits_rl40``, ``train_limits_rl63``
+   * - T11
+     - ECC pins are compared while host ECC is off.
+     - low
+     - ECC pins are driven with the pattern and compared only with ECC on.
+     - ``train_ecc_off``
+   * - T12
+     - The old code loaded for a failed group can undo a software write made during the sweep.
+     - low
+     - The registers document says the training load wins and software must not write the codes of a port while its sweep runs.
+     - none (rule only)
+   * - P1
+     - A refresh candidate restarts the idle count, so a self-refresh idle time longer than tREFI is never reached.
+     - medium
+     - Refresh work delays an entry but does not restart the idle time.
+     - ``pwr_entry_timing``; ``top_pwr_sr_idle_*``
+   * - P2
+     - SRE a few CK after a PREab or REFab breaks tRP or tRFC.
+     - high
+     - Already covered: the slot packer places PDE and SRE only with every bank idle and tRP and tRFC over; a channel checker asserts it.
+     - ``a_entry_after_close`` in the power channel checker; the channel model
+   * - P3
+     - PDE shares its cycle with another source's command, which reaches a device already in power-down.
+     - high
+     - Already covered: power commands go alone and nothing else issues until the exit.
+     - ``a_pwr_alone``, ``a_power_alone``, ``a_quiet_in_power``
+   * - P4
+     - tRAASRF counted in cycles from grant to grant can exceed the stay on the pins, so RAA is cleared while the device keeps its counts.
+     - high
+     - RAA is cleared only when 3 x (SRX grant cycle - SRE grant cycle) >= RAASRF x 1024 + 2 CK.
+     - ``pwr_raa_boundary``; ``top_pwr_raasrf_edge_*``
+   * - P5
+     - An SR_EXIT during the entry or before SR_MIN is lost and the channel stays in self-refresh.
+     - medium
+     - SR_EXIT is kept pending until the SRX grant, and SR_ENTER until the SRE grant or a later SR_EXIT.
+     - ``pwr_same_cycle``, ``pwr_random``
+   * - X1
+     - The deskew ACT to bank 0 is not blocked at RAAMMT.
+     - high
+     - The window's ACT waits while refresh blocks or holds bank 0.
+     - ``train_raa``
+   * - X2
+     - The MRS that ends an alignment lands inside a running tRFCab.
+     - high
+     - Already covered: reconfiguration waits for refresh to be idle before an MR8 write, and the slot packer's MRS rule needs tRFC over.
+     - the reconfiguration checker; ``top_train_wdqs_long_*``
+   * - X3
+     - An update and a deskew window start in one cycle, and training commands run between the MRS and the commit.
+     - medium
+     - Already covered: reconfiguration waits one settle cycle before leaving its blocked state.
+     - ``a_quiesce_without_training``, ``a_window_start``; ``train_interlocks``; ``top_train_update_race_*``
 
 Ordering model
 --------------
