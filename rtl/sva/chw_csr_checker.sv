@@ -154,19 +154,24 @@ module chw_csr_checker
 
   // A training load wins over a register write in the same cycle
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_load
+    // Copy the code first, because $past of a field of an unpacked-array element
+    // stops Verilator
+    phy_delay_t load_code;
+    assign load_code = train_result[port].code;
+
     a_load_wdqs :
     assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_wdqs |=>
-        port_delay[port].wdqs_code == $past(train_result[port].code.wdqs_code))
+        port_delay[port].wdqs_code == $past(load_code.wdqs_code))
     else $error("chw_csr: WDQS code of port %0d not loaded", port);
 
     a_load_rd :
     assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_rd |=>
-        port_delay[port].rd_code == $past(train_result[port].code.rd_code))
+        port_delay[port].rd_code == $past(load_code.rd_code))
     else $error("chw_csr: read codes of port %0d not loaded", port);
 
     a_load_wr :
     assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_wr |=>
-        port_delay[port].wr_code == $past(train_result[port].code.wr_code))
+        port_delay[port].wr_code == $past(load_code.wr_code))
     else $error("chw_csr: write codes of port %0d not loaded", port);
   end
 
