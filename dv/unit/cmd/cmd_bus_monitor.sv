@@ -398,7 +398,7 @@ module cmd_bus_monitor
       default: ok = 0;
     endcase
     name = $sformatf("%s+%s %s", rising_cmd.kind.name(), pre.kind.name(),
-                     same_pc ? "same PC" : "other PC");
+                     same_pc ? string'("same PC") : string'("other PC"));
     if (!pairings.exists(name)) pairings[name] = 0;
     pairings[name]++;
     need(ok, "Table 32", pre.half, name);
