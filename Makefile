@@ -80,7 +80,16 @@ synth-units:
 	tools/synth.sh -G NUM_CHANNELS=4 -G SID_BITS=2 -G QUEUE_DEPTH=64 chw_csr $(BUILD)/synth/chw_csr $(SYNTH_UNIT_LISTS) rtl/cfg/files_csr.f
 	tools/synth.sh -G NUM_CHANNELS=4 chw_recfg $(BUILD)/synth/chw_recfg $(SYNTH_UNIT_LISTS) rtl/cfg/files_recfg.f
 
-# SymbiYosys proofs at small sizes, outside CI until every unit runs at the top
+# SymbiYosys proofs at small sizes
+FORMAL_JOBS ?= 4
+
 .PHONY: formal
 formal:
-	scripts/formal.sh $(BUILD)/formal
+	scripts/formal.sh $(BUILD)/formal $(FORMAL_JOBS)
+
+# Line and branch coverage of rtl/ under Verilator, over the tests of the lists
+COVERAGE_JOBS ?= $(SIM_JOBS)
+
+.PHONY: coverage
+coverage: header-table
+	scripts/coverage.sh $(BUILD)/coverage $(COVERAGE_JOBS) "$(TESTS)"
