@@ -154,24 +154,25 @@ module chw_csr_checker
 
   // A training load wins over a register write in the same cycle
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_load
-    // Copy the code first, because $past of a field of an unpacked-array element
-    // stops Verilator
-    phy_delay_t load_code;
-    assign load_code = train_result[port].code;
+    // Keep a registered copy of the code. Under Verilator, $past of a field of
+    // an unpacked-array element stops the build, and $past of a copy failed
+    // on every port but port 0.
+    phy_delay_t load_code_q;
+    always_ff @(posedge clk) load_code_q <= train_result[port].code;
 
     a_load_wdqs :
     assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_wdqs |=>
-        port_delay[port].wdqs_code == $past(load_code.wdqs_code))
+        port_delay[port].wdqs_code == load_code_q.wdqs_code)
     else $error("chw_csr: WDQS code of port %0d not loaded", port);
 
     a_load_rd :
     assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_rd |=>
-        port_delay[port].rd_code == $past(load_code.rd_code))
+        port_delay[port].rd_code == load_code_q.rd_code)
     else $error("chw_csr: read codes of port %0d not loaded", port);
 
     a_load_wr :
     assert property (@(posedge clk) disable iff (!rst_n) train_result[port].load_wr |=>
-        port_delay[port].wr_code == $past(load_code.wr_code))
+        port_delay[port].wr_code == load_code_q.wr_code)
     else $error("chw_csr: write codes of port %0d not loaded", port);
   end
 
