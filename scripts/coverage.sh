@@ -23,10 +23,10 @@ rm -f "$out"/data/*.dat
 : >"$out/results.txt"
 
 # Gcc takes over 20 minutes on the top level at the default -Os, and -O1
-# builds it in a fraction of that time with little loss of speed. Without
-# optimization the testbench queues of the command tests run for many
-# minutes. Loops stay rolled because unrolling only copies the counters of
-# each line.
+# builds it in a fraction of that time with little loss of speed. The unit
+# testbenches build four times faster still without optimization, and only
+# the random command tests then run for minutes. Loops stay rolled because
+# unrolling only copies the counters of each line.
 vflags=(--binary --timing --assert --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 --timescale 1ns/1ps --build-jobs "$jobs")
 
@@ -81,8 +81,10 @@ export out root limit
 sort -u "$out/builds.txt" | while read -r tag flist top params; do
   obj=$out/obj_$tag
   start=$SECONDS
+  opt=-O0
+  [ "$top" != tb_hbmc ] || opt=-O1
   # shellcheck disable=SC2086
-  if ! (cd "$root" && verilator "${vflags[@]}" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  if ! (cd "$root" && verilator "${vflags[@]}" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       --top-module "$top" $params -F "$flist" --Mdir "$obj" -o "$tag") </dev/null >"$out/build_$tag.log" 2>&1; then
     echo "coverage: build of $tag FAILED (log $out/build_$tag.log)"
     awk -v tag="$tag" '$1 == tag { print "FAIL " $2 " (build failed)" }' "$out/run.txt" |
