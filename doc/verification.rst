@@ -113,10 +113,192 @@ the refresh limits, rounds, RAA bounds, Table 37 and urgency for
 ``chw_refresh``, and overlap, ACT occupancy, rising edges, grants, Table 32,
 APAR, tRREFD, tRP and tFAW for ``chw_slot_pack``. Each folder's README states
 the engine, the depth or induction result and what the proof leaves out.
+A task passes only when SymbiYosys reports PASS. A failed, undecided
+(UNKNOWN) or erroring task fails the target, and so does a task that runs
+past six minutes (``FORMAL_TIME_LIMIT``, in seconds).
+
+Each property is written twice in its ``*_props.sv`` module: once as a
+one-expression assertion for the proof, and once as concurrent SVA under
+the other branch of ``ifdef FORMAL``. The ``*_props_bind.sv`` files bind the
+SVA form into ``chw_refresh`` and ``chw_slot_pack``, but no file list of
+``dv/lists`` includes them yet, so the twenty SVA forms do not run in any
+simulation test.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of the lists with Verilator, with
+line and branch coverage and assertions on, runs each test with its own
+seed and plusargs, merges the counts and reports every unit of ``rtl/`` and
+the total. It fails when a testbench does not build, a test fails, crashes
+or runs past 30 minutes (``COVERAGE_TIME_LIMIT``), the coverage data or a
+report line cannot be read, or the total of lines or of branches is below
+90%. A test marked ``xfail`` that fails as expected still counts.
+
+A line is a line that Verilator instruments, which leaves out declarations
+and unconditional continuous assignments. A branch is one arm of an ``if``,
+``case`` or ``?:``, counted once per source line and kind over every
+instance. Verilator counts only the code that a build elaborates, so a
+generate branch that a build leaves out is missing from its count rather
+than uncovered. The SID logic, for example, exists only in the large sizes.
+
+Coverage runs the small top-level build and every unit testbench in the
+sizes that its list names. The unit testbenches default to the large sizes
+(two SID bits, 64-entry queues, four channels for the register block and
+the reconfiguration unit), so the SID logic of every unit is counted, and
+the small top level adds the single-channel and 32-entry cases. The large
+top-level build is left out. It generates about 190 MB of C++ against 37 MB
+for the small one, and it adds only the four-channel wiring of
+``chw_hbmc``.
+
+Each testbench is built once per top and parameter set, with ``-O1`` for
+the top level and without optimization for the units, which then build
+about four times faster. The build folder is removed once its tests have
+run.
+
+Registers start at zero under Verilator. With random start values the first
+clock edge trips the AXI master's reset check and the channel model, because
+a reset that is low from time zero gives the reset synchronizer no falling
+edge, so its output is random until the first clock.
+
+``dv/coverage/skipped_tests.txt`` names the tests that are left out and
+``dv/coverage/exclusions.txt`` the code that is left out of the figure, each
+with its reason. The script refuses an entry without a reason and one that
+matches nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Left out
+     - Reason
+   * - tests ``model_*``
+     - they run the HBM3 channel model alone, which contains no RTL
+   * - tests ``top_*_large``
+     - the large top-level build, left out as described above
+   * - tests ``cmd_small_*``
+     - with ``SID_BITS`` 0 the command testbench stops Verilator 5.052 with an
+       internal fault after an ``ENUMVALUE`` error on ``u_monitor.D_REFPB``
+   * - ``rtl/sva``
+     - the bound checkers are verification code that is never taped out
+
+Results
+~~~~~~~
+
+The figures below merge 119 tests: the 34 small top-level tests, all unit
+tests of ``axi.list``, ``csr.list``, ``dp.list`` and ``refresh.list``, 19 of
+the 27 command tests and 2 of the 22 queue tests. The random command tests
+(``cmd_random_*``, ``cmd_model_random``, ``cmd_model_small_random``) and 20
+queue tests were not run, because without optimization each takes two to
+five minutes. The counts are the points that Verilator instruments, after
+the exclusions above, so they are far below the number of source lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/axi`` (``chw_axi_port``)
+     - 100.0% (503 of 503)
+     - 99.8% (481 of 482)
+   * - ``rtl/txq`` (``chw_txq``)
+     - 99.9% (679 of 680)
+     - 100.0% (223 of 223)
+   * - ``rtl/cmd`` (``chw_slot_pack``, ``chw_bank_timer``)
+     - 99.7% (690 of 692)
+     - 97.5% (231 of 237)
+   * - ``rtl/refresh`` (``chw_refresh``)
+     - 100.0% (180 of 180)
+     - 98.8% (160 of 162)
+   * - ``rtl/cfg`` (``chw_recfg``)
+     - 99.0% (206 of 208)
+     - 99.1% (221 of 223)
+   * - ``rtl/cfg`` (``chw_csr``)
+     - 100.0% (551 of 551)
+     - 100.0% (511 of 511)
+   * - ``rtl/dp`` (``chw_wdp``, ``chw_rdp``)
+     - 100.0% (356 of 356)
+     - 100.0% (158 of 158)
+   * - ``rtl/lib``
+     - 100.0% (85 of 85)
+     - 100.0% (49 of 49)
+   * - ``rtl/top``
+     - 100.0% (4 of 4)
+     - no branch
+   * - total
+     - 99.8% (3254 of 3259)
+     - 99.5% (2034 of 2045)
+
+Cover points
+------------
+
+This is a first list of the cover points of the test plan. Each is reached
+on purpose by the test named beside it, which checks the outcome. None is
+counted yet as a cover property in the coverage run, so the table says only
+which test reaches it. Once the bound checkers carry ``cover property``
+statements for them, ``make coverage`` counts them, because it builds with
+``--coverage-user``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+     - Counted
+   * - ACT at T0 with tRAS 33 ns at tCK 0.7 ns, PRE at T47.5
+     - ``cmd_tras_trp``, ``top_timing_tras_trp_*``
+     - no
+   * - ACT at T22 after a PRE at T0 and at T0.5 with tRP 15 ns
+     - ``cmd_tras_trp``, ``top_timing_twr_trp_*``
+     - no
+   * - a fifth ACT held until T25 under a 25-CK tFAW
+     - ``cmd_faw``, ``top_timing_tfaw_*``
+     - no
+   * - every falling-edge PRE pairing of Table 32
+     - ``cmd_pairing``
+     - no
+   * - an ACT that spills over the cycle boundary
+     - ``cmd_random_*``
+     - no
+   * - a REFab interrupting a REFpb round
+     - ``refresh_refab_interrupt*``, ``cmd_refpb_round``
+     - no
+   * - REFab and REFpb switched in the middle of a round
+     - ``refresh_mode_switch*``, ``top_refresh_modes_*``
+     - no
+   * - eight REFab postponed, and a ninth in one tREFI refused
+     - ``refresh_debt_limits*``, ``top_refresh_debt_*``
+     - no
+   * - ACT blocked at RAAMMT, and RFM sent at each ARFM level
+     - ``refresh_raa*``, ``top_raa_rfm_*``
+     - no
+   * - an ARFM change while one bank of another channel has RAA above zero
+     - ``recfg_arfm*``, ``top_arfm_change_large``
+     - no
+   * - the first read after a write-to-read turnaround
+     - ``top_turnaround_*``
+     - no
+   * - a single failed pin on each of the 34 pins, and an uncorrectable read
+     - ``rs_codec``, ``top_ecc_pins_*``, ``top_poison_partial_*``
+     - no
+   * - a write merged into a queued write in the cycle of its pick
+     - ``txq_merge_race_*``
+     - no
+   * - a full read and write queue under backpressure
+     - ``txq_random_*``, ``axi_rob_pressure_*``
+     - no
+   * - an exclusive pair that succeeds and one that fails
+     - ``axi_exclusive_*``, ``top_exclusive_*``
+     - no
+   * - reset in mid-traffic, and an access in the first cycle after it
+     - ``axi_reset_*``, ``top_reset_*``
+     - no
+   * - an MRS update with every port saturated
+     - ``top_mrs_saturated_*``
+     - no
 
 Not run yet
 -----------
 
-Line and branch coverage with Verilator has not been run, and the proofs are
-not in CI, because training and power states do not run at the top level
-yet.
+The SVA forms of the proof properties do not run in simulation, and no
+cover point is counted, as described above.

@@ -83,6 +83,8 @@ from the registers.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | the synthesis tool's lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.txt` |
+| `make formal` | the SymbiYosys proofs of `dv/formal`; any task that fails, stays undecided or runs past six minutes fails the target |
+| `make coverage` | line and branch coverage of `rtl/` under Verilator over the tests of `dv/lists/*.list`, against 90%; see `doc/verification.rst` |
 | `make model` | the Murphi ordering models (needs the Debian package rumur), outside CI |
 | `make synth` | synthesis of both builds at the ASAP7 slow corner; `make synth-units` per unit |
 
@@ -105,6 +107,7 @@ measured it; the top-level tests print the figure in their log under
 | clock | 480 MHz (2083 ps) at the ASAP7 slow corner | missed by 95 ps (small build, 408k cells) and 253 ps (large build, 3.3M cells) by the synthesis estimate | `make synth` |
 | ordering models | no error | 11,553 and 170 states, no error | `make model` |
 | proofs at small sizes | refresh and slot-packing invariants | 13 tasks pass: 5 by induction, 8 bounded at depths 8 to 60 (`dv/formal/*/README.rst`) | `make formal` |
+| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines and 99.5% of branches over the small top level and the unit tests named in `doc/verification.rst` | `make coverage` |
 
 The synthesis figures were taken before the last fixes to the queue and the
 reconfiguration sequencer landed; the worst paths then were the read decoder to
@@ -130,7 +133,11 @@ Each line is a check that is unmet, a test that fails, or a part not built.
   write eyes, but nothing drives them.
 - Power states are not built: no power-down or self-refresh entry. The command
   path, refresh and the channel model already handle PDE, PDX, SRE and SRX.
-- Line and branch coverage has not been run, and the proofs are not in CI yet.
+- `make coverage` and `make formal` are not in CI yet. Coverage leaves out
+  the large top-level build, whose C++ takes too long to compile, and the
+  cover points of the test plan are not counted yet.
+- The concurrent SVA forms of the proof properties are not included in any
+  test, so they do not run in simulation.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
   proved equivalent by eqy.
