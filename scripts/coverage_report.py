@@ -101,10 +101,6 @@ def main():
             per_file[(source, kind)] = (hit + (count > 0), all_points + 1)
     if not totals:
         fail("no RTL line found in the coverage data")
-    unused = [rule[0] for rule in rules if rule[3] == 0]
-    if unused:
-        fail(f"exclusions that match no point: {' '.join(unused)}")
-
     def percent(name, kind):
         hit, all_points = totals.get((name, kind), (0, 0))
         return 100.0 * hit / all_points if all_points else 0.0, hit, all_points
@@ -124,6 +120,9 @@ def main():
             file.write(f"{source} {line[0]}/{line[1]} {branch[0]}/{branch[1]}\n")
     print("\n".join(rows))
 
+    unused = [rule[0] for rule in rules if rule[3] == 0]
+    if unused:
+        fail(f"exclusions that match no point: {' '.join(unused)}")
     line, branch = percent("total", "line")[0], percent("total", "branch")[0]
     if line < REQUIRED or branch < REQUIRED:
         print(f"coverage: {line:.1f}% of lines and {branch:.1f}% of branches, "
