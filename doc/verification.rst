@@ -115,14 +115,18 @@ APAR, tRREFD, tRP and tFAW for ``chw_slot_pack``. Each folder's README states
 the engine, the depth or induction result and what the proof leaves out.
 A task passes only when SymbiYosys reports PASS. A failed, undecided
 (UNKNOWN) or erroring task fails the target, and so does a task that runs
-past six minutes (``FORMAL_TIME_LIMIT``, in seconds).
+past six minutes (``FORMAL_TIME_LIMIT``, in seconds). All 13 tasks took
+14.5 minutes with two running in parallel (``FORMAL_JOBS``, 4 by default)
+on a heavily loaded machine, and 28 minutes of task time in all.
 
 Each property is written twice in its ``*_props.sv`` module: once as a
 one-expression assertion for the proof, and once as concurrent SVA under
 the other branch of ``ifdef FORMAL``. The ``*_props_bind.sv`` files bind the
 SVA form into ``chw_refresh`` and ``chw_slot_pack``, but no file list of
 ``dv/lists`` includes them yet, so the twenty SVA forms do not run in any
-simulation test.
+simulation test. In a trial build of the small top level under Verilator
+with the four files added, all twenty were bound and none failed in the 34
+small top-level tests.
 
 Coverage
 --------
