@@ -136,8 +136,6 @@ Each line is a check that is unmet, a test that fails, or a part not built.
 - `make coverage` and `make formal` are not in CI yet. Coverage leaves out
   the large top-level build, whose C++ takes too long to compile, and the
   cover points of the test plan are not counted yet.
-- The concurrent SVA forms of the proof properties are not included in any
-  test, so they do not run in simulation.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
   proved equivalent by eqy.
