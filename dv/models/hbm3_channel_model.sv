@@ -23,9 +23,13 @@
 // - RFMpb follows REFpb for tRRD and tRREFD, because RFM is scheduled with the
 //   same spacing as REF. An RFM the device ignores (Table 37) is counted as a
 //   violation and changes nothing. MMT is checked only where RFM is recognized.
-// - A deskew group whose code lies off its eye has its pins inverted. Groups
-//   follow Tables 38 and 39, with ECC in T0, DPAR in T1, DBI in T2 and T5 and,
-//   on reads, SEV in T3.
+// - A deskew group whose code lies off its eye has its pins inverted, or held
+//   low after set_eye_stuck, so that a write and a read both off their eyes
+//   do not pass. Groups follow Tables 38 and 39, with ECC in T0, DPAR in T1,
+//   DBI in T2 and T5 and, on reads, SEV in T3.
+// - WDQS pulses are counted per PC, two per CK with wdqs_run high in
+//   WDQS-to-CK mode. Run bits outside the mode and cycles whose run bits
+//   differ are counted apart.
 // - RESET_n low clears every bank, timer, MR, ledger and DBI state but keeps
 //   the stored data. Refresh obligations start one tREFI after RESET_n rises
 //   and stop during self-refresh. A self-refresh of at least tRAASRF clears
@@ -54,6 +58,9 @@
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
 //   set_read_eye(pc, group, low, high), set_write_eye(pc, group, low, high)
+//   set_eye_stuck(bit)              off-eye pins held low instead of inverted
+//   wdqs_count_clear(), wdqs_pulse_count(pc), wdqs_stray_count(pc),
+//   wdqs_split_count(pc), wdqs_first_run(pc), wdqs_last_run(pc)
 //   inject_read_pin(pc, pin, mode, bursts)  pin 0..31 DQ, 32..33 ECC
 //   inject_sev(pc, code, bursts), inject_read_dpar(pc, bursts),
 //   inject_read_dbi(pc, lane, bursts), clear_injections(pc)
@@ -101,6 +108,11 @@ module hbm3_channel_model
   cmd_log_t command_log[$];
   int log_limit = 100_000;
   int wdqs_edge[MAX_PCS] = '{128, 128};
+  longint wdqs_pulses[MAX_PCS] = '{0, 0};
+  longint wdqs_stray_ck[MAX_PCS] = '{0, 0};
+  longint wdqs_split_cycles[MAX_PCS] = '{0, 0};
+  longint wdqs_first_half[MAX_PCS] = '{NEVER, NEVER};
+  longint wdqs_last_half[MAX_PCS] = '{NEVER, NEVER};
 
   logic [7:0] mr[MR_COUNT];
   longint frame;
@@ -541,6 +553,24 @@ module hbm3_channel_model
         for (int ck = 0; ck < CK_PER_CYCLE; ck++)
         derr_next[pc][ck] = phy_delay[pc].wdqs_run[ck] &&
               (int'(phy_delay[pc].wdqs_code) < wdqs_edge[pc]);
+      count_wdqs(pc);
+    end
+  endfunction
+
+  function automatic void count_wdqs(int pc);
+    logic [CK_PER_CYCLE-1:0] run = phy_delay[pc].wdqs_run;
+    longint half;
+    if (run !== '0 && run !== '1) wdqs_split_cycles[pc]++;
+    for (int ck = 0; ck < CK_PER_CYCLE; ck++) begin
+      if (run[ck] !== 1'b1) continue;
+      if (!wdqs_training()) begin
+        wdqs_stray_ck[pc]++;
+        continue;
+      end
+      half = HALVES_PER_CYCLE * frame + 2 * ck;
+      wdqs_pulses[pc] += 2;
+      if (wdqs_first_half[pc] == NEVER) wdqs_first_half[pc] = half;
+      wdqs_last_half[pc] = half;
     end
   endfunction
 
@@ -670,6 +700,41 @@ module hbm3_channel_model
   function automatic void set_write_eye(int pc, int group, int low, int high);
     data_bus.write_eye_low[pc][group]  = low;
     data_bus.write_eye_high[pc][group] = high;
+  endfunction
+
+  function automatic void set_eye_stuck(bit stuck);
+    data_bus.eye_stuck_low = stuck;
+  endfunction
+
+  function automatic void wdqs_count_clear();
+    for (int pc = 0; pc < MAX_PCS; pc++) begin
+      wdqs_pulses[pc] = 0;
+      wdqs_stray_ck[pc] = 0;
+      wdqs_split_cycles[pc] = 0;
+      wdqs_first_half[pc] = NEVER;
+      wdqs_last_half[pc] = NEVER;
+    end
+  endfunction
+
+  function automatic longint wdqs_pulse_count(int pc);
+    return wdqs_pulses[pc];
+  endfunction
+
+  function automatic longint wdqs_stray_count(int pc);
+    return wdqs_stray_ck[pc];
+  endfunction
+
+  function automatic longint wdqs_split_count(int pc);
+    return wdqs_split_cycles[pc];
+  endfunction
+
+  // Halves of the first and last CK with WDQS running in the mode, NEVER if none
+  function automatic longint wdqs_first_run(int pc);
+    return wdqs_first_half[pc];
+  endfunction
+
+  function automatic longint wdqs_last_run(int pc);
+    return wdqs_last_half[pc];
   endfunction
 
   function automatic void inject_read_pin(int pc, int pin, pin_fault_e mode, int bursts);

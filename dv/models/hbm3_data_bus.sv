@@ -79,6 +79,9 @@ package hbm3_data_pkg;
     int read_eye_high[MAX_PCS][DESKEW_GROUPS];
     int write_eye_low[MAX_PCS][DESKEW_GROUPS];
     int write_eye_high[MAX_PCS][DESKEW_GROUPS];
+    // Off-eye pins held low instead of inverted, so that a write and a read
+    // that are both off their eyes cannot cancel out
+    bit eye_stuck_low;
 
     // Read injections, each for a number of bursts (negative: every burst)
     pin_fault_t pin_faults[MAX_PCS][$];
@@ -191,6 +194,14 @@ package hbm3_data_pkg;
             delay.rd_code[group], read_eye_low[pc][group], read_eye_high[pc][group]
         );
         if (!bad) continue;
+        if (eye_stuck_low) begin
+          pins.dq &= ~GROUP_DQ[group];
+          pins.ecc &= ~GROUP_ECC[group];
+          pins.dbi &= ~GROUP_DBI[group];
+          pins.dpar &= ~GROUP_DPAR[group];
+          if (!write && GROUP_SEV[group]) pins.sev = '0;
+          continue;
+        end
         pins.dq ^= GROUP_DQ[group];
         pins.ecc ^= GROUP_ECC[group];
         pins.dbi ^= GROUP_DBI[group];

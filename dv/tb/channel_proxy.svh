@@ -23,5 +23,18 @@ virtual class channel_proxy;
   pure virtual function logic [7:0] mr_value(int address);
   pure virtual function void set_device_rfm(bit rfm, bit arfm);
   pure virtual function void set_raa_level(int level, int imt, int mmt, int dec);
+  // Training: WDQS edge, deskew eyes and the WDQS pulse counters
+  pure virtual function void set_wdqs2ck_bit(int op_bit);
+  pure virtual function void set_wdqs_edge(int pc, int code);
+  pure virtual function void set_read_eye(int pc, int group, int low, int high);
+  pure virtual function void set_write_eye(int pc, int group, int low, int high);
+  pure virtual function void set_eye_stuck(bit stuck);
+  pure virtual function void wdqs_count_clear();
+  pure virtual function longint wdqs_pulse_count(int pc);
+  pure virtual function longint wdqs_stray_count(int pc);
+  pure virtual function longint wdqs_split_count(int pc);
+  pure virtual function longint wdqs_first_run(int pc);
+  pure virtual function longint wdqs_last_run(int pc);
+  pure virtual function int train_mode_violations();
 
 endclass

@@ -74,6 +74,54 @@ module tb_channel_proxy
       u_model.set_raa_level(level, imt, mmt, dec);
     endfunction
 
+    function void set_wdqs2ck_bit(int op_bit);
+      u_model.set_wdqs2ck_bit(op_bit);
+    endfunction
+
+    function void set_wdqs_edge(int pc, int code);
+      u_model.set_wdqs_edge(pc, code);
+    endfunction
+
+    function void set_read_eye(int pc, int group, int low, int high);
+      u_model.set_read_eye(pc, group, low, high);
+    endfunction
+
+    function void set_write_eye(int pc, int group, int low, int high);
+      u_model.set_write_eye(pc, group, low, high);
+    endfunction
+
+    function void set_eye_stuck(bit stuck);
+      u_model.set_eye_stuck(stuck);
+    endfunction
+
+    function void wdqs_count_clear();
+      u_model.wdqs_count_clear();
+    endfunction
+
+    function longint wdqs_pulse_count(int pc);
+      return u_model.wdqs_pulse_count(pc);
+    endfunction
+
+    function longint wdqs_stray_count(int pc);
+      return u_model.wdqs_stray_count(pc);
+    endfunction
+
+    function longint wdqs_split_count(int pc);
+      return u_model.wdqs_split_count(pc);
+    endfunction
+
+    function longint wdqs_first_run(int pc);
+      return u_model.wdqs_first_run(pc);
+    endfunction
+
+    function longint wdqs_last_run(int pc);
+      return u_model.wdqs_last_run(pc);
+    endfunction
+
+    function int train_mode_violations();
+      return u_model.violation_count(hbm3_model_pkg::V_TRAIN_MODE);
+    endfunction
+
   endclass
 
   function automatic channel_proxy make();
