@@ -79,6 +79,20 @@ task automatic run_named_test(string name);
     "refresh_debt": test_refresh_debt();
     "raa_rfm": test_raa_rfm();
     "arfm_change": test_arfm_change();
+    "train_regs": test_train_regs();
+    "train_reserved_row": test_train_reserved_row();
+    "train_wdqs": test_train_wdqs();
+    "train_wdqs_long": test_train_wdqs_long();
+    "train_wdqs_fail": test_train_wdqs_fail();
+    "train_deskew_example": test_train_deskew_example();
+    "train_deskew_groups": test_train_deskew_groups();
+    "train_deskew_fail": test_train_deskew_fail();
+    "train_deskew_periodic": test_train_deskew_periodic();
+    "train_update_race": test_train_update_race();
+    "train_arfm_race": test_train_arfm_race();
+    "train_reset_wdqs": test_train_reset_wdqs();
+    "train_reset_deskew": test_train_reset_deskew();
+    "train_at_init": test_train_at_init();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
