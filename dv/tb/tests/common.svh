@@ -93,6 +93,8 @@ task automatic run_named_test(string name);
     "train_reset_wdqs": test_train_reset_wdqs();
     "train_reset_deskew": test_train_reset_deskew();
     "train_at_init": test_train_at_init();
+    "train_zero_steps": test_train_zero_steps();
+    "train_deskew_dpar": test_train_deskew_dpar();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -70,10 +70,12 @@ longint train_worst_debt;
 // Expected results
 
 // First swept code that reads Late after one that read Early, -1 for none.
-// The model reads Early while the code is below its edge.
+// The model reads Early while the code is below its edge. A STEP of 0 counts
+// as 1.
 function automatic int wdqs_expected(int edge_code, wdqs_sweep_t sweep);
   bit early;
   early = 0;
+  if (sweep.step == 0) sweep.step = 1;
   for (int code = sweep.low; code <= sweep.high; code += sweep.step) begin
     if (code < edge_code) early = 1;
     else return early ? code : -1;
@@ -98,6 +100,8 @@ function automatic deskew_result_t deskew_expected(group_eye_t eyes[DESKEW_GROUP
   bit paired[DESKEW_GROUPS];
   bit all_pass;
   bit done;
+  if (sweep.step == 0) sweep.step = 1;
+  if (sweep.coarse == 0) sweep.coarse = 1;
   all_pass = 1;
   for (int g = 0; g < DESKEW_GROUPS; g++)
   if (!eye_pass(eyes[g], start_write[g], start_read[g])) all_pass = 0;
@@ -510,6 +514,14 @@ function automatic void find_windows(int channel, int pc, int row, int from_inde
     endcase
   end
   if (open_window) windows.push_back(w);
+endfunction
+
+function automatic bit in_window(train_window_t windows[$], cmd_entry_t e);
+  foreach (windows[i])
+  if (e.bank == 0 && e.half > windows[i].act_half &&
+        (windows[i].close_half < 0 || e.half < windows[i].close_half))
+    return 1;
+  return 0;
 endfunction
 
 // Every window: two writes and two reads to columns 0 and 1, no normal
@@ -1039,6 +1051,7 @@ task automatic test_train_deskew_fail();
   int old_read[DESKEW_GROUPS];
   int fail_before;
   int start;
+  int starts[NUM_CHANNELS];
   int acts;
   bit [31:0] status;
   deskew_result_t unchanged;
@@ -1102,6 +1115,26 @@ task automatic test_train_deskew_fail();
     acts++;
   $display("tb_hbmc: aborted windows: %0d reserved-row ACT before the sweep failed", acts);
   if (acts != 4) tb_fail($sformatf("aborted windows: %0d windows before failing, want 4", acts));
+
+  // With DBI on, a request fails at once and periodic sweeps are skipped
+  foreach (channels[c]) update_channel(c, standard_timing(), 8'h03);
+  foreach (channels[c]) starts[c] = decoders[c].log.size();
+  err_count(EVT_TRAIN_FAIL, fail_before);
+  set_deskew_sweep(sweep, 256, 8);
+  apb.write(REG_DESKEW_INTERVAL, 500);
+  apb.write(REG_TRAIN_CTRL, 32'h1 << TRAIN_DESKEW_REQ_SHIFT);
+  repeat (3000) @(posedge clk);
+  apb.write(REG_DESKEW_INTERVAL, 0);
+  check_train_event(fail_before, 1, 0, 0, TRAIN_KIND_WRITE, 0, "DBI on");
+  apb.read(REG_TRAIN_STATUS, status);
+  if (!status[TRAIN_DESKEW_FAIL_SHIFT])
+    tb_fail($sformatf("DBI on: TRAIN_STATUS %h lacks DESKEW_FAIL of port 0", status));
+  foreach (channels[c])
+  for (int k = starts[c]; k < decoders[c].log.size(); k++)
+  if (decoders[c].log[k].kind == DEC_ACT && decoders[c].log[k].bank == 0 &&
+        int'(decoders[c].log[k].row) == TRAIN_ROW)
+    tb_fail($sformatf("DBI on: channel %0d deskew window at T%0d", c, decoders[c].log[k].half / 2));
+  foreach (channels[c]) update_channel(c, standard_timing(), 8'h00);
 
   random_traffic(20, 0, 4096 * LINE_BYTES, 50, 8, 4);
   wait_idle(100_000);
@@ -1196,12 +1229,79 @@ task automatic test_train_deskew_periodic();
   check_train_event(fail_before, 0, -1, 0, 0, -1, "periodic");
 endtask
 
+// STEP and COARSE of 0 count as 1, and one code with no settling still
+// runs WDQS for two whole cycles
+task automatic test_train_zero_steps();
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  wdqs_sweep_t sweep;
+  deskew_sweep_t grid;
+  int edges[MAX_PORTS];
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+
+  sweep = '{low: 3, high: 60, step: 0, settle: 4, samples: 4};
+  foreach (edges[p]) edges[p] = 10 + 5 * p;
+  wdqs_round(sweep, edges, 1, 0, "WDQS STEP 0");
+
+  sweep = '{low: 50, high: 50, step: 1, settle: 0, samples: 0};
+  foreach (edges[p]) edges[p] = 100;
+  wdqs_round(sweep, edges, 0, 0, "one code");
+  foreach (channels[c])
+  for (int pc = 0; pc < 2; pc++)
+  if (channels[c].wdqs_pulse_count(pc) < 12)
+    tb_fail($sformatf("one code: channel %0d PC%0d ran %0d WDQS pulses, want at least 12", c, pc,
+                      channels[c].wdqs_pulse_count(pc)));
+
+  for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, TRAIN_ROW);
+  same_eyes(eyes, make_eye(10, 30, 24, 36));
+  grid = '{low: 8, high: 40, step: 0, coarse: 0};
+  deskew_round(all_ports_mask(), grid, eyes, 256, 8, 1, "deskew STEP and COARSE 0");
+endtask
+
+// Write and read DPAR on: the sweep's bad codes make the device drive DERR,
+// which is not logged while a window of the port is open
+task automatic test_train_deskew_dpar();
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  deskew_sweep_t sweep;
+  int events_before[EVT_CLASSES];
+  int events_after[EVT_CLASSES];
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  foreach (channels[c]) update_channel(c, standard_timing(), 8'h30);
+  for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, TRAIN_ROW);
+  same_eyes(eyes, make_eye(10, 30, 24, 50));
+  sweep = '{low: 0, high: 63, step: 1, coarse: 16};
+  for (int k = 0; k < EVT_CLASSES; k++) err_count(k, events_before[k]);
+  deskew_round(all_ports_mask(), sweep, eyes, 256, 16, 1, "DPAR on");
+  for (int k = 0; k < EVT_CLASSES; k++) err_count(k, events_after[k]);
+  $display("tb_hbmc: DPAR on: events during the sweep: DERR %0d, DPAR %0d, DBI %0d, ECC_CORR %0d, ECC_UNCORR %0d",
+           events_after[EVT_DERR] - events_before[EVT_DERR], events_after[EVT_DPAR] - events_before[EVT_DPAR],
+           events_after[EVT_DBI] - events_before[EVT_DBI], events_after[EVT_ECC_CORR] - events_before[EVT_ECC_CORR],
+           events_after[EVT_ECC_UNCORR] - events_before[EVT_ECC_UNCORR]);
+  if (events_after[EVT_DERR] != events_before[EVT_DERR])
+    tb_fail($sformatf("DPAR on: %0d DERR events logged during deskew windows",
+                      events_after[EVT_DERR] - events_before[EVT_DERR]));
+
+  // Host traffic is clean again with the trained codes
+  for (int k = 0; k < EVT_CLASSES; k++) err_count(k, events_before[k]);
+  random_traffic(40, 0, 4096 * LINE_BYTES, 50, 8, 4);
+  wait_idle(100_000);
+  for (int k = 0; k < EVT_CLASSES; k++) begin
+    err_count(k, events_after[k]);
+    if (k != EVT_DECERR && events_after[k] != events_before[k])
+      tb_fail($sformatf("DPAR on: %0d events of class %0d in host traffic after the sweep",
+                        events_after[k] - events_before[k], k));
+  end
+endtask
+
 // ---------------------------------------------------------------------------
 // Races and resets
 
 // An update requested while the same channel aligns waits for the
-// alignment. It only writes MR5, so the device timing stays the same for
-// the traffic that was queued before the alignment.
+// alignment. The updates only write MR5, so the device timing stays the same
+// for the traffic that was queued before them.
 task automatic test_train_update_race();
   wdqs_sweep_t sweep;
   int channel;
@@ -1210,9 +1310,16 @@ task automatic test_train_update_race();
   longint set_half[$];
   longint clear_half[$];
   axi_burst reads[$];
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  deskew_sweep_t deskew;
+  deskew_result_t want;
+  int zero[DESKEW_GROUPS];
+  train_window_t windows[$];
+  int mrs_count;
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
+  mrs_count = 0;
   channel = NUM_CHANNELS - 1;
   sweep = '{low: 0, high: 255, step: 1, settle: 8, samples: 8};
   set_wdqs_sweep(sweep);
@@ -1246,6 +1353,38 @@ task automatic test_train_update_race();
                           e.mr_addr, e.half / 2, clear_half[0] / 2));
     end
   end
+
+  // Updates requested during a deskew sweep of the same channel wait for
+  // the open window, and no window opens between an MRS and its commit
+  same_eyes(eyes, make_eye(10, 30, 24, 50));
+  set_port_eyes(2 * channel, eyes[2*channel]);
+  enable_train_row(2 * channel, TRAIN_ROW);
+  deskew = '{low: 0, high: 63, step: 1, coarse: 16};
+  foreach (zero[g]) zero[g] = 0;
+  want = deskew_expected(eyes[2*channel], zero, zero, deskew);
+  set_deskew_sweep(deskew, 256, 8);
+  start = decoders[channel].log.size();
+  apb.write(REG_TRAIN_CTRL, 32'(1) << (TRAIN_DESKEW_REQ_SHIFT + 2 * channel));
+  for (int n = 1; n <= 3; n++) begin
+    repeat ($urandom_range(900, 200)) @(posedge clk);
+    apb.write(reg_mr(channel, 5), 8'(n + 1));
+    update_channel(channel, standard_timing(), 8'h00);
+  end
+  wait_train_idle(2_000_000, "update during deskew");
+  check_deskew_codes(2 * channel, want, "update during deskew");
+  if (channels[channel].mr_value(5) != 8'd4)
+    tb_fail($sformatf("update during deskew: MR5 %0d", channels[channel].mr_value(5)));
+  find_windows(channel, 0, TRAIN_ROW, start, windows);
+  for (int k = start; k < decoders[channel].log.size(); k++) begin
+    if (decoders[channel].log[k].kind != DEC_MRS) continue;
+    mrs_count++;
+    foreach (windows[i])
+    if (decoders[channel].log[k].half > windows[i].act_half &&
+          decoders[channel].log[k].half < windows[i].close_half)
+      tb_fail($sformatf("update during deskew: MRS at T%0d inside the window at T%0d",
+                        decoders[channel].log[k].half / 2, windows[i].act_half / 2));
+  end
+  if (mrs_count < 3) tb_fail($sformatf("update during deskew: %0d MRS for three updates", mrs_count));
 
   random_traffic(40, 0, 4096 * LINE_BYTES, 50, 8, 4);
   wait_idle(100_000);
@@ -1422,13 +1561,15 @@ task automatic test_train_reset_deskew();
 endtask
 
 // Both at-init bits: the alignment, then the sweep, each channel on its own,
-// with traffic queued before initialization
+// with traffic queued before initialization. INIT_DONE and the first host
+// command wait until both have finished.
 task automatic test_train_at_init();
   group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
   wdqs_sweep_t wdqs;
   deskew_sweep_t sweep;
   int zero[DESKEW_GROUPS];
   axi_burst reads[$];
+  bit [31:0] status;
   train_model_setup();
   reset_dut();
   foreach (channels[c]) channels[c].set_random_init(0, 1);
@@ -1449,6 +1590,9 @@ task automatic test_train_at_init();
   for (int p = 0; p < NUM_PORTS; p++) model.set_filled(p);
   foreach (masters[p]) queue_lines(p, 16, reads);
   init_controller(0, 4096);
+  apb.read(REG_TRAIN_STATUS, status);
+  if ((status & (all_channels_mask() | (all_ports_mask() << TRAIN_DESKEW_BUSY_SHIFT))) != 0)
+    tb_fail($sformatf("training at init: TRAIN_STATUS %h when INIT_DONE is seen", status));
   wait_train_idle(2_000_000, "training at init");
   wait_idle(100_000, "training at init");
 
@@ -1477,6 +1621,27 @@ task automatic test_train_at_init();
     if (first_act < 0) tb_fail($sformatf("training at init: no deskew window on channel %0d", c));
     else if (decoders[c].log[first_act].half < clear_half[0])
       tb_fail($sformatf("training at init: channel %0d deskew before the alignment ended", c));
+    for (int pc = 0; pc < 2; pc++) begin
+      train_window_t windows[$];
+      longint first_host;
+      find_windows(c, pc, TRAIN_ROW, 0, windows);
+      first_host = -1;
+      foreach (decoders[c].log[k]) begin
+        if (decoders[c].log[k].pc == pc && decoders[c].log[k].kind inside {DEC_RD, DEC_WR} &&
+            !in_window(windows, decoders[c].log[k])) begin
+          first_host = decoders[c].log[k].half;
+          break;
+        end
+      end
+      if (windows.size() > 0 && first_host >= 0 && first_host < windows[$].close_half)
+        tb_fail($sformatf(
+                "training at init: channel %0d PC%0d host command at T%0d, before the sweep ended at T%0d",
+                c,
+                pc,
+                first_host / 2,
+                windows[$].close_half / 2
+                ));
+    end
   end
 endtask
 
