@@ -95,6 +95,7 @@ task automatic run_named_test(string name);
     "train_at_init": test_train_at_init();
     "train_zero_steps": test_train_zero_steps();
     "train_deskew_dpar": test_train_deskew_dpar();
+    "train_wdqs_deskew_race": test_train_wdqs_deskew_race();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -833,6 +833,11 @@ task automatic test_train_wdqs();
   foreach (edges[p]) edges[p] = (p % 4 == 0) ? 255 : (p % 4 == 1) ? 241 : (p % 4 == 2) ? 1 : 30 + p;
   wdqs_round(sweep, edges, 1, 0, "step 15");
 
+  // Edge just above LOW, at HIGH and one STEP below HIGH
+  sweep = '{low: 40, high: 90, step: 5, settle: 4, samples: 4};
+  foreach (edges[p]) edges[p] = (p % 3 == 0) ? 41 : (p % 3 == 1) ? 90 : 86;
+  wdqs_round(sweep, edges, 0, 0, "edges at the ends");
+
   // Traffic runs normally afterwards
   random_traffic(40, 0, 4096 * LINE_BYTES, 50, 8, 4);
   wait_idle(100_000);
@@ -894,7 +899,7 @@ task automatic test_train_wdqs_fail();
   edges[NUM_PORTS-1] = 201;
   err_count(EVT_TRAIN_FAIL, fail_before);
   wdqs_round(sweep, edges, 0, 0, "edge above HIGH");
-  check_train_event(fail_before, 1, NUM_CHANNELS - 1, 1, TRAIN_KIND_WDQS, -1, "edge above HIGH");
+  check_train_event(fail_before, 1, NUM_CHANNELS - 1, 1, TRAIN_KIND_WDQS, 0, "edge above HIGH");
   if (!irq) tb_fail("irq low after a failed alignment with TRAIN_FAIL enabled");
   apb.write(REG_IRQ_STATUS, 32'(1) << EVT_TRAIN_FAIL);
   repeat (2) @(posedge clk);
@@ -1063,6 +1068,13 @@ task automatic test_train_deskew_groups();
   eyes[NUM_PORTS-1][5] = make_eye(190, 255, 190, 255);
   deskew_round(all_ports_mask(), sweep, eyes, 256, 8, 1, "up to 255");
 
+  // Eyes of one and two codes, on the coarse grid
+  sweep = '{low: 4, high: 40, step: 1, coarse: 8};
+  foreach (eyes[p, g]) eyes[p][g] = make_eye(20, 20 + g % 2, 28 - g % 2, 28);
+  deskew_round(all_ports_mask(), sweep, eyes, 256, 8, 1, "narrow eyes");
+  same_eyes(eyes, make_eye(0, 255, 0, 255));
+  for (int p = 0; p < NUM_PORTS; p++) set_port_eyes(p, eyes[p]);
+
   random_traffic(40, 0, 4096 * LINE_BYTES, 50, 8, 4);
   wait_idle(100_000);
 endtask
@@ -1161,6 +1173,9 @@ task automatic test_train_deskew_fail();
     tb_fail($sformatf("DBI on: channel %0d deskew window at T%0d", c, decoders[c].log[k].half / 2));
   foreach (channels[c]) update_channel(c, standard_timing(), 8'h00);
 
+  // Host traffic with open eyes, since the closed groups kept codes off them
+  same_eyes(eyes, make_eye(0, 255, 0, 255));
+  for (int p = 0; p < NUM_PORTS; p++) set_port_eyes(p, eyes[p]);
   random_traffic(20, 0, 4096 * LINE_BYTES, 50, 8, 4);
   wait_idle(100_000);
 endtask
@@ -1201,14 +1216,18 @@ task automatic test_train_deskew_periodic();
   real rate_on[NUM_PORTS];
   real total_off;
   real total_on;
+  int row;
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
   eye = make_eye(0, 40, 0, 45);
   same_eyes(eyes, eye);
+
+  // Row 3 lies inside the capacity, and inside the traffic of the small build
+  row = 3;
   for (int p = 0; p < NUM_PORTS; p++) begin
     set_port_eyes(p, eyes[p]);
-    enable_train_row(p, TRAIN_ROW);
+    enable_train_row(p, row);
   end
   sweep  = '{low: 0, high: 60, step: 4, coarse: 16};
   length = 128;
@@ -1225,6 +1244,10 @@ task automatic test_train_deskew_periodic();
   foreach (channels[c]) start[c] = decoders[c].log.size();
   apb.write(REG_DESKEW_INTERVAL, 1500);
   apb.write(REG_TRAIN_CTRL, all_ports_mask() << TRAIN_DESKEW_REQ_SHIFT);
+  foreach (masters[p]) begin
+    masters[p].submit(make_burst(p, 1, 1, dram_addr(p, 0, row, 0), 0));
+    masters[p].submit(make_burst(p, 0, 2, dram_addr(p, 0, row, 0), 1));
+  end
   run_saturated(2 * window_cycles, 2048, rate_on);
   apb.write(REG_DESKEW_INTERVAL, 0);
   wait_idle(200_000, "saturated traffic");
@@ -1240,8 +1263,9 @@ task automatic test_train_deskew_periodic();
     total_off += rate_off[p];
     total_on  += rate_on[p];
     check_deskew_codes(p, want, "periodic");
-    find_windows(p / 2, p % 2, TRAIN_ROW, start[p/2], windows);
+    find_windows(p / 2, p % 2, row, start[p/2], windows);
     check_windows(p, windows, length, gap, "periodic", longest, shortest_gap, longest_span, 1);
+    check_pattern_stored(p, row, "periodic");
     $display("tb_hbmc: periodic, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, longest hold of normal columns %0d, %0.3f lines per cycle without windows, %0.3f with",
              p, windows.size(), longest, shortest_gap, longest_span, rate_off[p], rate_on[p]);
     if (windows.size() <= want.windows)
@@ -1481,6 +1505,67 @@ task automatic test_train_arfm_race();
         tb_fail($sformatf("arfm race: MRS at T%0d inside the open window", e.half / 2));
     end
   end
+endtask
+
+// An alignment requested while both PCs of the channel sweep their deskew:
+// no window is open in WDQS-to-CK mode, and both results are right
+task automatic test_train_wdqs_deskew_race();
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  deskew_sweep_t sweep;
+  deskew_result_t want;
+  wdqs_sweep_t wdqs;
+  int zero[DESKEW_GROUPS];
+  int channel;
+  int start;
+  longint set_half[$];
+  longint clear_half[$];
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  channel = NUM_CHANNELS - 1;
+  same_eyes(eyes, make_eye(10, 30, 24, 50));
+  sweep = '{low: 0, high: 63, step: 1, coarse: 16};
+  wdqs = '{low: 0, high: 255, step: 1, settle: 4, samples: 4};
+  foreach (zero[g]) zero[g] = 0;
+  want = deskew_expected(eyes[0], zero, zero, sweep);
+  for (int pc = 0; pc < 2; pc++) begin
+    set_port_eyes(2 * channel + pc, eyes[2*channel+pc]);
+    enable_train_row(2 * channel + pc, TRAIN_ROW);
+    channels[channel].set_wdqs_edge(pc, 150 + pc);
+  end
+  set_deskew_sweep(sweep, 256, 8);
+  set_wdqs_sweep(wdqs);
+  start = decoders[channel].log.size();
+  apb.write(REG_TRAIN_CTRL, 32'h3 << (TRAIN_DESKEW_REQ_SHIFT + 2 * channel));
+  repeat ($urandom_range(2500, 1000)) @(posedge clk);
+  apb.write(REG_TRAIN_CTRL, 32'(1) << channel);
+  wait_train_idle(2_000_000, "alignment during deskew");
+
+  for (int pc = 0; pc < 2; pc++) begin
+    train_window_t windows[$];
+    check_wdqs_code(2 * channel + pc, wdqs_expected(150 + pc, wdqs), "alignment during deskew");
+    check_deskew_codes(2 * channel + pc, want, "alignment during deskew");
+    find_windows(channel, pc, TRAIN_ROW, start, windows);
+    wdqs_mode_spans(channel, start, set_half, clear_half);
+    if (set_half.size() != 1 || clear_half.size() != 1) begin
+      tb_fail("alignment during deskew: WDQS-to-CK mode not entered and left exactly once");
+      break;
+    end
+    foreach (windows[i])
+    if (windows[i].close_half > set_half[0] && windows[i].act_half < clear_half[0])
+      tb_fail($sformatf(
+              "alignment during deskew: PC%0d window T%0d to T%0d overlaps the mode T%0d to T%0d",
+              pc,
+              windows[i].act_half / 2,
+              windows[i].close_half / 2,
+              set_half[0] / 2,
+              clear_half[0] / 2
+              ));
+    set_half.delete();
+    clear_half.delete();
+  end
+  random_traffic(20, 0, 4096 * LINE_BYTES, 50, 8, 4);
+  wait_idle(100_000);
 endtask
 
 // Asserts reset between clock edges, then presents a write and a read on
