@@ -23,10 +23,11 @@
 // - RFMpb follows REFpb for tRRD and tRREFD, because RFM is scheduled with the
 //   same spacing as REF. An RFM the device ignores (Table 37) is counted as a
 //   violation and changes nothing. MMT is checked only where RFM is recognized.
-// - A deskew group whose code lies off its eye has its pins inverted, or held
-//   low after set_eye_stuck, so that a write and a read both off their eyes
-//   do not pass. Groups follow Tables 38 and 39, with ECC in T0, DPAR in T1,
-//   DBI in T2 and T5 and, on reads, SEV in T3.
+// - A deskew group whose code lies off its eye has its pins inverted, or,
+//   after set_write_eye_stuck, an off-eye write stores them low, so that a
+//   write and a read both off their eyes do not pass. Groups follow Tables 38
+//   and 39, with ECC in T0, DPAR in T1, DBI in T2 and T5 and, on reads, SEV
+//   in T3.
 // - WDQS pulses are counted per PC, two per CK with wdqs_run high in
 //   WDQS-to-CK mode. Run bits outside the mode and cycles whose run bits
 //   differ are counted apart.
@@ -58,7 +59,8 @@
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
 //   set_read_eye(pc, group, low, high), set_write_eye(pc, group, low, high)
-//   set_eye_stuck(bit)              off-eye pins held low instead of inverted
+//   set_write_eye_stuck(bit)        off-eye writes store the group's pins low
+//                                   instead of inverted
 //   wdqs_count_clear(), wdqs_pulse_count(pc), wdqs_stray_count(pc),
 //   wdqs_split_count(pc), wdqs_first_run(pc), wdqs_last_run(pc)
 //   inject_read_pin(pc, pin, mode, bursts)  pin 0..31 DQ, 32..33 ECC
@@ -702,8 +704,8 @@ module hbm3_channel_model
     data_bus.write_eye_high[pc][group] = high;
   endfunction
 
-  function automatic void set_eye_stuck(bit stuck);
-    data_bus.eye_stuck_low = stuck;
+  function automatic void set_write_eye_stuck(bit stuck);
+    data_bus.write_eye_stuck = stuck;
   endfunction
 
   function automatic void wdqs_count_clear();

@@ -90,8 +90,8 @@ module tb_channel_proxy
       u_model.set_write_eye(pc, group, low, high);
     endfunction
 
-    function void set_eye_stuck(bit stuck);
-      u_model.set_eye_stuck(stuck);
+    function void set_write_eye_stuck(bit stuck);
+      u_model.set_write_eye_stuck(stuck);
     endfunction
 
     function void wdqs_count_clear();

@@ -198,7 +198,7 @@ endfunction
 function automatic void train_model_setup();
   foreach (channels[c]) begin
     channels[c].set_wdqs2ck_bit(3);
-    channels[c].set_eye_stuck(1);
+    channels[c].set_write_eye_stuck(1);
   end
 endfunction
 
