@@ -96,6 +96,7 @@ task automatic run_named_test(string name);
     "train_zero_steps": test_train_zero_steps();
     "train_deskew_dpar": test_train_deskew_dpar();
     "train_wdqs_deskew_race": test_train_wdqs_deskew_race();
+    "train_mix": test_train_mix();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -1568,6 +1568,114 @@ task automatic test_train_wdqs_deskew_race();
   wait_idle(100_000);
 endtask
 
+// Saturated traffic with periodic deskew on every port, and alignments,
+// MRS-only updates and deskew requests thrown in at random, some of them in
+// back-to-back register writes
+task automatic test_train_mix();
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  deskew_sweep_t sweep;
+  deskew_result_t want;
+  wdqs_sweep_t wdqs;
+  int zero[DESKEW_GROUPS];
+  int start[NUM_CHANNELS];
+  int mr5[NUM_CHANNELS];
+  int fail_before;
+  int row;
+  int length;
+  int gap;
+  real rate[NUM_PORTS];
+  bit [31:0] status;
+  bit [31:0] last;
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  row = 3;
+  length = 128;
+  gap = 32;
+  same_eyes(eyes, make_eye(0, 40, 0, 45));
+  sweep = '{low: 0, high: 60, step: 4, coarse: 16};
+  wdqs = '{low: 60, high: 140, step: 2, settle: 4, samples: 4};
+  foreach (zero[g]) zero[g] = 0;
+  want = deskew_expected(eyes[0], zero, zero, sweep);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    set_port_eyes(p, eyes[p]);
+    enable_train_row(p, row);
+    channels[p/2].set_wdqs_edge(p % 2, 100 + p);
+  end
+  foreach (mr5[c]) mr5[c] = 0;
+  set_deskew_sweep(sweep, length, gap);
+  set_wdqs_sweep(wdqs);
+  foreach (channels[c]) start[c] = decoders[c].log.size();
+  err_count(EVT_TRAIN_FAIL, fail_before);
+  foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
+  apb.write(REG_DESKEW_INTERVAL, 800);
+  apb.write(REG_TRAIN_CTRL, all_ports_mask() << TRAIN_DESKEW_REQ_SHIFT);
+
+  for (int chunk = 0; chunk < 8; chunk++) begin
+    int c;
+    run_saturated($urandom_range(2400, 1200), 2048, rate);
+    $display("tb_hbmc: mix: step %0d in cycle %0d", chunk, cycle);
+    c = $urandom_range(NUM_CHANNELS - 1);
+    case (chunk % 4)
+      0: apb.write(REG_TRAIN_CTRL, all_channels_mask());
+      1: begin
+        mr5[c]++;
+        apb.write(reg_mr(c, 5), 32'(mr5[c]));
+        apb.write(REG_UPDATE, 32'(1) << c);
+      end
+      2: apb.write(REG_TRAIN_CTRL, 32'(1) << (TRAIN_DESKEW_REQ_SHIFT + $urandom_range(NUM_PORTS - 1)));
+      default: begin
+        mr5[c]++;
+        apb.write(reg_mr(c, 5), 32'(mr5[c]));
+        apb.write(REG_UPDATE, 32'(1) << c);
+        apb.write(REG_TRAIN_CTRL, 32'(1) << c);
+      end
+    endcase
+  end
+  apb.write(REG_DESKEW_INTERVAL, 0);
+  wait_idle(200_000, "saturated traffic");
+  wait_train_idle(200_000, "mix");
+  wait_status(all_channels_mask() << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "updates");
+
+  apb.read(REG_TRAIN_STATUS, status);
+  apb.read(reg_err_last(EVT_TRAIN_FAIL), last);
+  $display("tb_hbmc: mix: TRAIN_STATUS %h, TRAIN_FAIL LAST %h", status, last);
+  check_train_event(fail_before, 0, -1, 0, 0, -1, "mix");
+  foreach (channels[c]) begin
+    longint set_half[$];
+    longint clear_half[$];
+    if (channels[c].mr_value(5) != 8'(mr5[c]))
+      tb_fail($sformatf("mix: channel %0d MR5 %0d, want %0d", c, channels[c].mr_value(5), mr5[c]));
+    wdqs_mode_spans(c, start[c], set_half, clear_half);
+    for (int pc = 0; pc < 2; pc++) begin
+      train_window_t windows[$];
+      longint longest;
+      longint shortest_gap;
+      longint longest_span;
+      int p;
+      p = 2 * c + pc;
+      check_wdqs_code(p, wdqs_expected(100 + p, wdqs), "mix");
+      check_deskew_codes(p, want, "mix");
+      find_windows(c, pc, row, start[c], windows);
+      check_windows(p, windows, length, gap, "mix", longest, shortest_gap, longest_span);
+      foreach (windows[i]) begin
+        foreach (set_half[m])
+        if (m < clear_half.size() && windows[i].close_half > set_half[m] &&
+              windows[i].act_half < clear_half[m])
+          tb_fail($sformatf("mix: port %0d window at T%0d inside WDQS-to-CK mode", p,
+                            windows[i].act_half / 2));
+        for (int k = start[c]; k < decoders[c].log.size(); k++)
+        if (decoders[c].log[k].kind == DEC_MRS && decoders[c].log[k].half > windows[i].act_half &&
+              decoders[c].log[k].half < windows[i].close_half)
+          tb_fail($sformatf("mix: MRS at T%0d inside the port %0d window at T%0d",
+                            decoders[c].log[k].half / 2, p, windows[i].act_half / 2));
+      end
+      $display("tb_hbmc: mix, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, %0d alignments",
+               p, windows.size(), longest, shortest_gap, set_half.size());
+    end
+  end
+endtask
+
 // Asserts reset between clock edges, then presents a write and a read on
 // every port and reads TRAIN_STATUS in the first cycle after the release
 task automatic train_reset_with_access(string what);
