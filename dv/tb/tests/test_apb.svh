@@ -42,7 +42,7 @@ task automatic test_apb();
   apb.check(REG_RAA_LEVEL0 + 8, 32'h0020_6020, '1, "RAA_LEVEL2");
   apb.check(REG_RAA_LEVEL0 + 12, 32'h0010_3010, '1, "RAA_LEVEL3");
   apb.check(REG_PWR_IDLE, 0, '1, "PWR_IDLE");
-  apb.check(REG_PWR_SR_REQ, 0, '1, "PWR_SR_REQ");
+  apb.check(REG_PWR_CTRL, 0, '1, "PWR_CTRL");
   apb.check(REG_DESKEW_INTERVAL, 0, '1, "DESKEW_INTERVAL");
   apb.check(REG_DESKEW_LENGTH, 32'h100, '1, "DESKEW_LENGTH");
   apb.check(REG_DESKEW_GAP, 32'h400, '1, "DESKEW_GAP");

@@ -1,9 +1,5 @@
 // Power-down and self-refresh at the top level
 
-localparam bit [15:0] REG_PWR_CTRL = 16'h084;
-localparam bit [15:0] REG_PWR_MIN = 16'h088;
-localparam bit [15:0] REG_PWR_STATUS = 16'h08C;
-localparam bit [15:0] REG_PWR_COUNT = 16'h0C0;
 localparam int PWR_SR_EXIT_SHIFT = 8;
 localparam int PWR_SR_IDLE_SHIFT = 16;
 localparam bit [31:0] PWR_MIN_RESET = 32'h0010_0004;
@@ -1051,12 +1047,6 @@ task automatic test_pwr_raasrf_edge();
   if (kept == 0 || cleared == 0) tb_fail("the sweep did not straddle tRAASRF");
 endtask
 
-// A WDQS-to-CK alignment requested in self-refresh waits for the exit, and
-// one requested in power-down wakes the channel
-localparam bit [15:0] REG_TRAIN_CTRL = 16'h09C;
-localparam bit [15:0] REG_TRAIN_STATUS = 16'h0A0;
-localparam bit [15:0] REG_WDQS_SWEEP = 16'h0A4;
-
 // Waits for an alignment's two MR8 writes, WDQS2CK set and cleared
 task automatic wait_alignment(int c, longint from_half, int max_cycles, string what);
   int waited;
@@ -1083,6 +1073,8 @@ function automatic int find_mr8_write(int c, longint from_half);
   return -1;
 endfunction
 
+// A WDQS-to-CK alignment requested in self-refresh waits for the exit, and
+// one requested in power-down wakes the channel
 task automatic test_pwr_train_wake();
   longint from_half;
   int exit_index;

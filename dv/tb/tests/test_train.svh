@@ -1,12 +1,6 @@
 // Training: WDQS-to-CK alignment and per-group deskew, against our own sweep
 // of the edges and eyes injected into the channel models
 
-localparam bit [15:0] REG_TRAIN_CTRL = 16'h09C;
-localparam bit [15:0] REG_TRAIN_STATUS = 16'h0A0;
-localparam bit [15:0] REG_WDQS_SWEEP = 16'h0A4;
-localparam bit [15:0] REG_WDQS_FILTER = 16'h0A8;
-localparam bit [15:0] REG_DESKEW_SWEEP = 16'h0AC;
-
 localparam int TRAIN_DESKEW_REQ_SHIFT = 8;
 localparam bit [31:0] TRAIN_WDQS_AT_INIT = 32'h0001_0000;
 localparam bit [31:0] TRAIN_DESKEW_AT_INIT = 32'h0002_0000;
