@@ -10,6 +10,7 @@ package tb_hbmc_pkg;
   `include "axi_master.svh"
   `include "apb_master.svh"
   `include "cmd_decoder.svh"
+  `include "row_bus_monitor.svh"
   `include "hbmc_regs.svh"
   `include "channel_proxy.svh"
 

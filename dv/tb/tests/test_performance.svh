@@ -4,6 +4,16 @@ function automatic int latency_limit(int rl);
   return (rl + 2) / 3 + 12;
 endfunction
 
+// Row-bus figures of every channel between two cycles
+function automatic void print_row_bus(string label, longint from_cycle, longint to_cycle);
+  foreach (decoders[c]) begin
+    row_bus_monitor monitor;
+    monitor = new();
+    monitor.collect(decoders[c], from_cycle * HALVES_PER_CYCLE, to_cycle * HALVES_PER_CYCLE);
+    monitor.print(label, c, channel_timing[c].rrd, channel_timing[c].faw);
+  end
+endfunction
+
 // Idle page-hit read: AR handshake to first R beat at RL from +RL
 task automatic test_latency();
   int rl;
@@ -41,6 +51,7 @@ task automatic test_latency();
     samples++;
     if (hit.t_first_data - hit.t_addr > worst) worst = int'(hit.t_first_data - hit.t_addr);
   end
+  print_row_bus("page hits", 0, cycle);
   $display("tb_hbmc: idle page-hit read latency at RL %0d: %0d cycles, limit %0d (%0d samples)",
            rl, worst, latency_limit(rl), samples);
   if (samples == 0) tb_fail("no sample found the row still open");
@@ -54,6 +65,7 @@ task automatic measure_reads(bit sequential, int warmup, int window, output real
                              output real bus_use[]);
   longint start_ui[NUM_PORTS];
   int start_beats[NUM_PORTS];
+  longint window_start;
   longint capacity;
   int lines;
   capacity = longint'(1) << (23 + SID_BITS);
@@ -73,7 +85,9 @@ task automatic measure_reads(bit sequential, int warmup, int window, output real
     start_ui[p] = read_ui_count[p];
     start_beats[p] = masters[p].beats_read;
   end
+  window_start = cycle;
   repeat (window) @(posedge clk);
+  print_row_bus(sequential ? "sequential reads" : "random reads", window_start, cycle);
   foreach (masters[p]) begin
     lines_per_ck[p] = real'(masters[p].beats_read - start_beats[p]) / real'(CK_PER_CYCLE * window);
     bus_use[p] = real'(read_ui_count[p] - start_ui[p]) / real'(UI_PER_CYCLE * window);
@@ -132,6 +146,7 @@ task automatic test_mrs_saturated();
   longint last_before;
   longint first_after;
   longint stall;
+  longint traffic_start;
   reset_dut();
   init_zeroed(2048);
   foreach (masters[p]) begin
@@ -142,6 +157,7 @@ task automatic test_mrs_saturated();
       masters[p].submit(b);
     end
   end
+  traffic_start = cycle;
   repeat (2000) @(posedge clk);
   start = decoders[0].log.size();
 
@@ -179,4 +195,5 @@ task automatic test_mrs_saturated();
     else if (stall > 60) tb_fail($sformatf("command bus stall %0d cycles, limit 60", stall));
   end
   wait_idle(30_000, "saturated traffic");
+  print_row_bus("saturated traffic", traffic_start, cycle);
 endtask
