@@ -196,6 +196,7 @@ module tb_hbmc
   `include "tests/test_timing.svh"
   `include "tests/test_performance.svh"
   `include "tests/test_refresh.svh"
+  `include "tests/test_sched.svh"
 
   initial begin
     rst_n = 1'b0;

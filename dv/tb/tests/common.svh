@@ -79,6 +79,7 @@ task automatic run_named_test(string name);
     "refresh_debt": test_refresh_debt();
     "raa_rfm": test_raa_rfm();
     "arfm_change": test_arfm_change();
+    "sched_storm": test_sched_storm();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -1,0 +1,441 @@
+// Scheduler stress: bank conflicts, turnarounds, slow timing sets, urgent
+// per-bank refresh and idle page hits, each optionally cut by a reset
+
+localparam bit [31:0] SCHED0_DEFAULT = 32'h0001_0040;
+
+// Test state that a reset in the middle must restore
+string sched_kind;
+timing_t sched_timing;
+bit [31:0] sched_refresh;
+bit [31:0] sched_sched1;
+longint sched_epoch;
+longint sched_reset_cycle;
+int sched_resets;
+int sched_bursts;
+int sched_write_pct;
+int sched_banks[NUM_PORTS][$];
+int sched_rows[NUM_PORTS][$];
+bit sched_touched[NUM_PORTS][longint unsigned];
+
+function automatic int build_banks();
+  return BANKS_PER_SID << SID_BITS;
+endfunction
+
+// Binding limits seen on the command log, as independent arithmetic on the
+// interface timing rules
+typedef struct {
+  int tras_bound;
+  int trtp_bound;
+  int twr_bound;
+  int trp_bound;
+  int trc_bound;
+  int auto_closes;
+  int closes_after_write;
+  int write_to_read;
+  int read_to_write;
+  int wtr_bound;
+  int rtw_bound;
+  longint min_act_to_pre;
+  longint min_pre_to_act;
+  longint min_act_to_act;
+  longint min_write_to_read;
+  longint min_read_to_write;
+} bind_stats_t;
+
+function automatic int bank_group_of(timing_t t, bank_t bank);
+  logic [BA_BITS-1:0] ba;
+  ba = bank[BA_BITS-1:0];
+  return int'(bank >> BA_BITS) * 4 + int'({ba[t.bg_sel[1]], ba[t.bg_sel[0]]});
+endfunction
+
+function automatic void collect_binding(int channel, longint from_half, output bind_stats_t s);
+  timing_t t;
+  bit open[2][MAX_BANKS];
+  bit last_was_write[2][MAX_BANKS];
+  longint act_at[2][MAX_BANKS];
+  longint close_at[2][MAX_BANKS];
+  longint rd_at[2][MAX_BANKS];
+  longint wr_done_at[2][MAX_BANKS];
+  longint last_col_at[2];
+  bit last_col_write[2];
+  int last_col_group[2];
+  t = channel_timing[channel];
+  s = '{default: 0};
+  s.min_act_to_pre = ALL_TIME;
+  s.min_pre_to_act = ALL_TIME;
+  s.min_act_to_act = ALL_TIME;
+  s.min_write_to_read = ALL_TIME;
+  s.min_read_to_write = ALL_TIME;
+  for (int pc = 0; pc < 2; pc++) begin
+    last_col_at[pc] = -1;
+    for (int b = 0; b < MAX_BANKS; b++) begin
+      open[pc][b] = 0;
+      last_was_write[pc][b] = 0;
+      act_at[pc][b] = -1;
+      close_at[pc][b] = -1;
+      rd_at[pc][b] = -1;
+      wr_done_at[pc][b] = -1;
+    end
+  end
+
+  foreach (decoders[channel].log[k]) begin
+    cmd_entry_t e;
+    int b;
+    e = decoders[channel].log[k];
+    if (e.half < from_half) continue;
+    b = int'(e.bank);
+    case (e.kind)
+      DEC_ACT: begin
+        if (close_at[e.pc][b] >= 0) begin
+          longint after_rp;
+          after_rp = rising_at_or_after(close_at[e.pc][b] + t.rp_h);
+          if (e.half - close_at[e.pc][b] < s.min_pre_to_act)
+            s.min_pre_to_act = e.half - close_at[e.pc][b];
+          if (e.half == after_rp) s.trp_bound++;
+        end
+        if (act_at[e.pc][b] >= 0) begin
+          if (e.half - act_at[e.pc][b] < s.min_act_to_act)
+            s.min_act_to_act = e.half - act_at[e.pc][b];
+          if (e.half == act_at[e.pc][b] + 2 * t.rc) s.trc_bound++;
+        end
+        open[e.pc][b] = 1;
+        act_at[e.pc][b] = e.half;
+        rd_at[e.pc][b] = -1;
+        wr_done_at[e.pc][b] = -1;
+        last_was_write[e.pc][b] = 0;
+      end
+      DEC_PREPB, DEC_PREAB: begin
+        for (int other = 0; other < MAX_BANKS; other++) begin
+          longint by_ras;
+          longint by_rtp;
+          longint by_wr;
+          if (e.kind == DEC_PREPB && other != b) continue;
+          if (!open[e.pc][other]) continue;
+          by_ras = act_at[e.pc][other] + t.ras_h;
+          by_rtp = (rd_at[e.pc][other] < 0) ? -1 : rd_at[e.pc][other] + t.rtp_h;
+          by_wr  = (wr_done_at[e.pc][other] < 0) ? -1 : wr_done_at[e.pc][other] + t.wr_h;
+          if (e.half - act_at[e.pc][other] < s.min_act_to_pre)
+            s.min_act_to_pre = e.half - act_at[e.pc][other];
+          if (e.half == by_ras && by_rtp <= by_ras && by_wr <= by_ras) s.tras_bound++;
+          if (e.half == by_rtp && by_ras <= by_rtp && by_wr <= by_rtp) s.trtp_bound++;
+          if (e.half == by_wr && by_ras <= by_wr && by_rtp <= by_wr) s.twr_bound++;
+          if (last_was_write[e.pc][other]) s.closes_after_write++;
+          open[e.pc][other] = 0;
+          close_at[e.pc][other] = e.half;
+        end
+      end
+      DEC_RD, DEC_WR: begin
+        bit write;
+        int group;
+        write = (e.kind == DEC_WR);
+        group = bank_group_of(t, e.bank);
+
+        // Turnarounds on the PC
+        if (last_col_at[e.pc] >= 0 && write != last_col_write[e.pc]) begin
+          if (write) begin
+            longint gap;
+            gap = e.half - last_col_at[e.pc];
+            s.read_to_write++;
+            if (gap < s.min_read_to_write) s.min_read_to_write = gap;
+            if (gap == 2 * t.rtw) s.rtw_bound++;
+          end else begin
+            longint gap;
+            gap = e.half - (last_col_at[e.pc] + 2 * (t.wl + 2));
+            s.write_to_read++;
+            if (gap < s.min_write_to_read) s.min_write_to_read = gap;
+            if (gap == 2 * ((group == last_col_group[e.pc]) ? t.wtrl : t.wtrs)) s.wtr_bound++;
+          end
+        end
+        last_col_at[e.pc] = e.half;
+        last_col_write[e.pc] = write;
+        last_col_group[e.pc] = group;
+
+        if (write) wr_done_at[e.pc][b] = e.half + 2 * (t.wl + 2);
+        else rd_at[e.pc][b] = e.half;
+        last_was_write[e.pc][b] = write;
+
+        // The device closes the row itself, never before RAS after the ACT
+        if (e.auto_pre && open[e.pc][b]) begin
+          longint at;
+          at = write ? e.half + 2 * (t.wl + 2 + t.ap_wr) : e.half + 2 * t.ap_rtp;
+          if (at < act_at[e.pc][b] + 2 * t.ap_ras) at = act_at[e.pc][b] + 2 * t.ap_ras;
+          s.auto_closes++;
+          if (write) s.closes_after_write++;
+          open[e.pc][b] = 0;
+          close_at[e.pc][b] = at;
+        end
+      end
+      default: ;
+    endcase
+  end
+endfunction
+
+function automatic string limit_text(longint value);
+  return (value == ALL_TIME) ? "none" : $sformatf("%0d", value);
+endfunction
+
+function automatic void print_binding(string label, int channel, bind_stats_t s);
+  $display(
+      "tb_hbmc: %s, channel %0d: PRE at tRAS %0d, at tRTP %0d, at tWR %0d; ACT at tRP %0d, at tRC %0d; %0d auto-precharges, %0d closes after a write",
+      label, channel, s.tras_bound, s.trtp_bound, s.twr_bound, s.trp_bound, s.trc_bound,
+      s.auto_closes, s.closes_after_write);
+  $display(
+      "tb_hbmc: %s, channel %0d: shortest ACT-PRE %s, PRE-ACT %s, ACT-ACT %s halves; %0d WR-RD (shortest %s halves after the write data, %0d at tWTR), %0d RD-WR (shortest %s halves, %0d at tRTW)",
+      label, channel, limit_text(s.min_act_to_pre), limit_text(s.min_pre_to_act), limit_text(
+      s.min_act_to_act), s.write_to_read, limit_text(s.min_write_to_read), s.wtr_bound,
+      s.read_to_write, limit_text(s.min_read_to_write), s.rtw_bound);
+endfunction
+
+// ---------------------------------------------------------------------------
+// Traffic
+
+function automatic void note_touched(axi_burst b);
+  for (int i = 0; i <= int'(b.len); i++)
+    sched_touched[b.port][longint'(b.beat_line_addr(i)) >> LINE_OFFSET_BITS] = 1;
+endfunction
+
+// One to two lines at a DRAM line, kept inside its 4 KB page
+function automatic axi_burst sched_burst(int port, bit is_write, int bank, int row, int col_pair,
+                                         int id, int len);
+  axi_burst b;
+  bit [AXI_ADDR_BITS-1:0] addr;
+  addr = dram_addr(port, bank, row, col_pair);
+  if (((addr >> LINE_OFFSET_BITS) % 64) + len > 63) len = 0;
+  b = make_burst(port, is_write, AXI_ID_BITS'(id), addr, len);
+  // Every eighth write leaves bytes out, so the queue reads the old burst first
+  if (is_write && $urandom_range(7) == 0) begin
+    foreach (b.wstrb[i]) b.wstrb[i] = b.wstrb[i] & {$urandom(), $urandom()};
+  end
+  note_touched(b);
+  return b;
+endfunction
+
+// Few banks and rows per port, so that nearly every access is a conflict
+function automatic void pick_storm_banks(int banks_per_port, int rows_per_bank);
+  foreach (sched_banks[p]) begin
+    sched_banks[p].delete();
+    sched_rows[p].delete();
+    while (sched_banks[p].size() < banks_per_port) begin
+      int bank;
+      bank = $urandom_range(build_banks() - 1);
+      if (!(bank inside {sched_banks[p]})) sched_banks[p].push_back(bank);
+    end
+    for (int r = 0; r < rows_per_bank; r++) sched_rows[p].push_back($urandom_range(32767));
+  end
+endfunction
+
+function automatic void storm_traffic(int bursts, int write_pct);
+  foreach (masters[p]) begin
+    for (int n = 0; n < bursts; n++) begin
+      int bank;
+      int row;
+      bank = sched_banks[p][$urandom_range(sched_banks[p].size() - 1)];
+      row  = sched_rows[p][$urandom_range(sched_rows[p].size() - 1)];
+      masters[p].submit(sched_burst(p, $urandom_range(99) < write_pct, bank, row,
+                                    $urandom_range(15), $urandom_range(7),
+                                    ($urandom_range(3) == 0) ? 1 : 0));
+    end
+  end
+endfunction
+
+// Every bank of every port in turn, a few rows each
+function automatic void every_bank_traffic(int bursts, int write_pct);
+  foreach (masters[p]) begin
+    for (int n = 0; n < bursts; n++) begin
+      masters[p].submit(sched_burst(p, $urandom_range(99) < write_pct, n % build_banks(),
+                                    $urandom_range(3), $urandom_range(15), $urandom_range(7), 0));
+    end
+  end
+endfunction
+
+function automatic void sched_traffic();
+  case (sched_kind)
+    "refresh": every_bank_traffic(sched_bursts, sched_write_pct);
+    default: storm_traffic(sched_bursts, sched_write_pct);
+  endcase
+endfunction
+
+// ---------------------------------------------------------------------------
+// Bring-up, and a reset in the middle of traffic
+
+// The quiesce and the MRS of an update still run on the old set and the
+// commands after the commit on the new one, so the channel models check
+// the looser of both until the update is seen to end
+function automatic timing_t looser_timing(timing_t a, timing_t b);
+  timing_t t;
+  t = a;
+  if (b.ras_h < t.ras_h) t.ras_h = b.ras_h;
+  if (b.rp_h < t.rp_h) t.rp_h = b.rp_h;
+  if (b.rtp_h < t.rtp_h) t.rtp_h = b.rtp_h;
+  if (b.wr_h < t.wr_h) t.wr_h = b.wr_h;
+  if (b.rc < t.rc) t.rc = b.rc;
+  if (b.rcdrd < t.rcdrd) t.rcdrd = b.rcdrd;
+  if (b.rcdwr < t.rcdwr) t.rcdwr = b.rcdwr;
+  if (b.rrd < t.rrd) t.rrd = b.rrd;
+  if (b.faw < t.faw) t.faw = b.faw;
+  if (b.ccds < t.ccds) t.ccds = b.ccds;
+  if (b.ccdl < t.ccdl) t.ccdl = b.ccdl;
+  if (b.ccdr < t.ccdr) t.ccdr = b.ccdr;
+  if (b.wtrs < t.wtrs) t.wtrs = b.wtrs;
+  if (b.wtrl < t.wtrl) t.wtrl = b.wtrl;
+  if (b.rtw < t.rtw) t.rtw = b.rtw;
+  if (b.rrefd < t.rrefd) t.rrefd = b.rrefd;
+  if (b.rfcab < t.rfcab) t.rfcab = b.rfcab;
+  if (b.rfcpb < t.rfcpb) t.rfcpb = b.rfcpb;
+  if (b.mrd < t.mrd) t.mrd = b.mrd;
+  if (b.mod < t.mod) t.mod = b.mod;
+  if (b.rdmrs < t.rdmrs) t.rdmrs = b.rdmrs;
+  return t;
+endfunction
+
+task automatic sched_configure();
+  apb.write(REG_REFRESH, sched_refresh);
+  apb.write(REG_SCHED1, sched_sched1);
+  if (sched_timing == standard_timing()) return;
+  write_timing_set(sched_timing);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    apb.write(reg_mr(c, 0), 8'h00);
+    apb.write(reg_mr(c, 1), sched_timing.wl);
+    apb.write(reg_mr(c, 2), sched_timing.rl);
+    apb.write(reg_mr(c, 3), sched_timing.ap_wr);
+    apb.write(reg_mr(c, 4), sched_timing.ap_ras);
+    apb.write(reg_mr(c, 6), sched_timing.ap_rtp);
+    channels[c].set_timing(looser_timing(channel_timing[c], sched_timing));
+    apb.write(REG_UPDATE, 32'(1) << c);
+    repeat (4) @(posedge clk);
+    wait_status(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + c), 0, 50_000, "update");
+    channels[c].set_timing(sched_timing);
+    channel_timing[c] = sched_timing;
+  end
+endtask
+
+// Bursts whose address went out keep their write data
+function automatic void drop_unsent();
+  foreach (masters[p]) begin
+    axi_burst kept[$];
+    foreach (masters[p].w_q[k])
+      if (masters[p].w_q[k].t_addr >= 0 || masters[p].w_q[k] == masters[p].cur_aw)
+        kept.push_back(masters[p].w_q[k]);
+    masters[p].ar_q.delete();
+    masters[p].aw_q.delete();
+    masters[p].w_q = kept;
+  end
+endfunction
+
+task automatic sched_bring_up();
+  sched_resets = 0;
+  sched_reset_cycle = -1;
+  void'($value$plusargs("RESET_AT=%d", sched_reset_cycle));
+  reset_dut();
+  init_zeroed(-1);
+  sched_configure();
+  foreach (masters[p]) masters[p].set_backpressure(5, 85, 2, 0);
+  sched_epoch = cycle;
+endtask
+
+// Reset with bursts open on every port, then a write and a read of one
+// line presented from the first cycle after the release. The reference
+// model learns the memory from the channel models while the design is in
+// reset, so later reads are still compared.
+task automatic sched_reset_in_traffic();
+  axi_burst first[$];
+  int hold;
+  $display("tb_hbmc: reset in the middle of %s traffic at cycle %0d", sched_kind, cycle);
+  #(CLOCK_PERIOD / 3);
+  rst_n = 1'b0;
+  hold  = $urandom_range(12, 3);
+  for (int n = 0; n < hold; n++) begin
+    @(posedge clk);
+    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
+  end
+  foreach (decoders[c]) decoders[c].act_open = 0;
+  foreach (channels[c]) begin
+    channels[c].set_timing(standard_timing());
+    channel_timing[c] = standard_timing();
+  end
+  foreach (masters[p]) begin
+    masters[p].ar_q.delete();
+    masters[p].aw_q.delete();
+    masters[p].w_q.delete();
+    model.forget(p);
+    model.set_filled(p);
+    model.maps[p].set_default();
+  end
+  foreach (masters[p]) begin
+    longint unsigned line;
+    if (sched_touched[p].first(line))
+      do preload_from_dram(p, line, 1); while (sched_touched[p].next(line));
+  end
+
+  foreach (masters[p]) begin
+    axi_burst b;
+    int bank;
+    bank = (sched_banks[p].size() > 0) ? sched_banks[p][0] : 0;
+    b = sched_burst(p, 1, bank, 7, 3, 1, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+    b = sched_burst(p, 0, bank, 7, 3, 2, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+  end
+  @(negedge clk);
+  rst_n = 1'b1;
+  sched_epoch = cycle;
+  sched_resets++;
+
+  init_controller(0, -1);
+  foreach (first[k]) wait_burst(first[k]);
+  foreach (first[k])
+    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
+      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+  sched_configure();
+endtask
+
+// Runs the traffic until every port is idle; with +RESET_AT the design is
+// reset that many cycles in, and the traffic is sent again afterwards
+task automatic sched_run(int max_cycles, string what);
+  if (sched_reset_cycle > 0 && sched_resets == 0) begin
+    repeat (sched_reset_cycle) @(posedge clk);
+    sched_reset_in_traffic();
+    sched_traffic();
+  end
+  wait_idle(max_cycles, what);
+endtask
+
+// ---------------------------------------------------------------------------
+// Bank-conflict storm
+
+task automatic check_storm_binding(string label, bit need_write_close);
+  foreach (decoders[c]) begin
+    bind_stats_t s;
+    collect_binding(c, sched_epoch * HALVES_PER_CYCLE, s);
+    print_binding(label, c, s);
+    if (s.tras_bound == 0) tb_fail($sformatf("channel %0d: no PRE went out at tRAS", c));
+    if (s.trp_bound == 0) tb_fail($sformatf("channel %0d: no ACT went out at tRP", c));
+    if (need_write_close && s.closes_after_write == 0)
+      tb_fail($sformatf("channel %0d: no row was closed after a write", c));
+  end
+endtask
+
+// Many rows of three banks per port: reads first, then reads and writes
+task automatic test_sched_storm();
+  longint start;
+  sched_kind = "storm";
+  sched_timing = standard_timing();
+  sched_refresh = refresh_value(0, 4, 0, 0, 0);
+  sched_sched1 = {16'(QUEUE_DEPTH / 4), 16'(3 * QUEUE_DEPTH / 4)};
+  sched_bursts = 150;
+  void'($value$plusargs("BURSTS=%d", sched_bursts));
+  sched_bring_up();
+  pick_storm_banks(3, 8);
+  start = cycle;
+
+  sched_write_pct = 0;
+  sched_traffic();
+  wait_idle(200 * sched_bursts, "read storm");
+  sched_write_pct = 40;
+  sched_traffic();
+  sched_run(200 * sched_bursts, "mixed storm");
+  print_row_bus("conflict storm", start, cycle);
+  check_storm_binding("conflict storm", 1);
+endtask
