@@ -80,6 +80,7 @@ task automatic run_named_test(string name);
     "raa_rfm": test_raa_rfm();
     "arfm_change": test_arfm_change();
     "sched_storm": test_sched_storm();
+    "sched_mix": test_sched_mix();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

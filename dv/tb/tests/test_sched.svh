@@ -439,3 +439,80 @@ task automatic test_sched_storm();
   print_row_bus("conflict storm", start, cycle);
   check_storm_binding("conflict storm", 1);
 endtask
+
+// ---------------------------------------------------------------------------
+// Reads and writes to the same banks
+
+// Writes, then reads of the written lines once their BRESP is back, beside
+// reads of other rows of the same banks; low watermarks keep the batches short
+task automatic test_sched_mix();
+  int rounds;
+  longint start;
+  sched_kind = "mix";
+  sched_timing = standard_timing();
+  sched_refresh = refresh_value(0, 4, 0, 0, 0);
+  sched_sched1 = {16'd1, 16'd4};
+  sched_write_pct = 50;
+  sched_bursts = 40;
+  rounds = 40;
+  void'($value$plusargs("BURSTS=%d", rounds));
+  sched_bring_up();
+
+  // Two banks of one bank group and one of another
+  foreach (masters[p]) begin
+    int bank;
+    bank = $urandom_range(build_banks() - 1);
+    sched_banks[p] = '{bank, bank ^ 1, bank ^ 4};
+    sched_rows[p].delete();
+    for (int r = 0; r < 3; r++) sched_rows[p].push_back($urandom_range(32767));
+  end
+  start = cycle;
+
+  for (int round = 0; round < rounds; round++) begin
+    axi_burst written[NUM_PORTS];
+    int bank[NUM_PORTS];
+    int row_index[NUM_PORTS];
+    int row[NUM_PORTS];
+    int col[NUM_PORTS];
+    foreach (masters[p]) begin
+      bank[p] = sched_banks[p][$urandom_range(2)];
+      row_index[p] = $urandom_range(2);
+      row[p] = sched_rows[p][row_index[p]];
+      col[p] = $urandom_range(3);
+      written[p] = sched_burst(p, 1, bank[p], row[p], col[p], $urandom_range(7), 0);
+      masters[p].submit(written[p]);
+      for (int n = 0; n < 2; n++)
+        masters[p].submit(sched_burst(p, $urandom_range(1), sched_banks[p][$urandom_range(2)],
+                                      sched_rows[p][$urandom_range(2)], $urandom_range(3),
+                                      $urandom_range(7), $urandom_range(1)));
+    end
+    if (round == rounds / 2 && sched_reset_cycle > 0 && sched_resets == 0) begin
+      repeat (sched_reset_cycle) @(posedge clk);
+      sched_reset_in_traffic();
+    end
+    foreach (written[p]) wait_burst(written[p]);
+
+    // The first read after the write turnaround, and a conflict in its bank
+    foreach (masters[p]) begin
+      int other_row;
+      other_row = sched_rows[p][(row_index[p]+1)%3];
+      masters[p].submit(sched_burst(p, 0, bank[p], row[p], col[p], $urandom_range(7), 0));
+      masters[p].submit(sched_burst(p, 0, bank[p], other_row, $urandom_range(3), $urandom_range(7),
+                                    0));
+      masters[p].submit(sched_burst(p, 1, sched_banks[p][$urandom_range(2)], row[p],
+                                    $urandom_range(3), $urandom_range(7), 0));
+    end
+  end
+  wait_idle(50_000, "reads and writes");
+  print_row_bus("reads and writes", start, cycle);
+  foreach (decoders[c]) begin
+    bind_stats_t s;
+    collect_binding(c, sched_epoch * HALVES_PER_CYCLE, s);
+    print_binding("reads and writes", c, s);
+    if (s.write_to_read == 0 || s.read_to_write == 0)
+      tb_fail($sformatf("channel %0d: %0d WR-RD and %0d RD-WR turnarounds", c, s.write_to_read,
+                        s.read_to_write));
+    if (s.closes_after_write == 0)
+      tb_fail($sformatf("channel %0d: no row was closed after a write", c));
+  end
+endtask
