@@ -81,6 +81,7 @@ task automatic run_named_test(string name);
     "arfm_change": test_arfm_change();
     "sched_storm": test_sched_storm();
     "sched_mix": test_sched_mix();
+    "sched_slow": test_sched_slow();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

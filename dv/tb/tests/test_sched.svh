@@ -516,3 +516,169 @@ task automatic test_sched_mix();
       tb_fail($sformatf("channel %0d: no row was closed after a write", c));
   end
 endtask
+
+// ---------------------------------------------------------------------------
+// Slow timing sets, committed by UPDATE before any traffic
+
+function automatic timing_t slow_timing(int set);
+  timing_t t;
+  t = standard_timing();
+  case (set)
+    // A PRE on a falling edge, and tRC holds the next ACT past tRAS + tRP
+    1: begin
+      t.ras_h = 201;
+      t.rc = 123;
+      t.ap_ras = 101;
+    end
+    // A PRE on a rising edge, where tRP of 22.5 CK ends on a falling one
+    2: begin
+      t.ras_h = 96;
+      t.rp_h = 45;
+      t.rtp_h = 16;
+      t.wr_h = 47;
+      t.rc = 71;
+      t.ap_wr = 24;
+    end
+    // Four ACTs 2 CK apart, the fifth held to 25 CK
+    3: begin
+      t.rrd = 2;
+      t.faw = 25;
+    end
+    // Slow turnarounds and a tFAW of 40 CK
+    default: begin
+      t.rrd = 4;
+      t.faw = 40;
+      t.rcdrd = 24;
+      t.rcdwr = 18;
+      t.ccdl = 6;
+      t.wtrs = 6;
+      t.wtrl = 12;
+      t.rtw = 16;
+    end
+  endcase
+  return t;
+endfunction
+
+// Starts a directed sample just after a refresh of PC0 on channel 0, so
+// that the next one is a tREFI away
+task automatic wait_past_refresh(timing_t t);
+  int seen;
+  seen = decoders[0].count(DEC_REFAB, 0, 0, ALL_TIME) + decoders[0].count(DEC_REFPB, 0, 0,
+                                                                           ALL_TIME);
+  for (int n = 0; n < 2 * t.refi / CK_PER_CYCLE; n++) begin
+    @(posedge clk);
+    if (decoders[0].count(DEC_REFAB, 0, 0, ALL_TIME) + decoders[0].count(DEC_REFPB, 0, 0, ALL_TIME)
+        != seen)
+      break;
+  end
+  repeat (t.rfcab / CK_PER_CYCLE + 4) @(posedge clk);
+endtask
+
+// Eight reads to closed banks 8 to 15 of PC0: the ACTs keep tRRD, and the
+// fifth waits for tFAW after the first where four tRRD are shorter
+task automatic faw_sample(timing_t t);
+  int start;
+  cmd_entry_t acts[$];
+  longint want;
+  wait_past_refresh(t);
+  start = decoders[0].log.size();
+  for (int n = 0; n < 8; n++) void'(read_line(0, dram_addr(0, 8 + n, 600 + n, 0), n));
+  wait_idle(5000, "tFAW sample");
+  for (int k = start; k < decoders[0].log.size(); k++)
+    if (decoders[0].log[k].kind == DEC_ACT && decoders[0].log[k].pc == 0)
+      acts.push_back(decoders[0].log[k]);
+  if (acts.size() != 8) begin
+    tb_fail($sformatf("%0d ACTs for 8 reads to closed banks", acts.size()));
+    return;
+  end
+  if (refresh_between(0, acts[0].half, acts[7].half + 1)) begin
+    tb_fail("a refresh fell into the ACT sequence");
+    return;
+  end
+  $display("tb_hbmc: tRRD %0d, tFAW %0d: ACTs at +%0d +%0d +%0d +%0d, fifth at +%0d halves", t.rrd,
+           t.faw, 0, acts[1].half - acts[0].half, acts[2].half - acts[0].half,
+           acts[3].half - acts[0].half, acts[4].half - acts[0].half);
+  for (int k = 1; k < acts.size(); k++) begin
+    if (acts[k].half - acts[k-1].half < 2 * t.rrd)
+      tb_fail($sformatf("ACT %0d %0d halves after the previous one (tRRD)", k,
+                        acts[k].half - acts[k-1].half));
+    if (k >= 4 && acts[k].half - acts[k-4].half < 2 * t.faw)
+      tb_fail($sformatf("five ACTs within %0d halves (tFAW)", acts[k].half - acts[k-4].half));
+  end
+  if (4 * t.rrd < t.faw) begin
+    want = acts[0].half + 2 * t.faw;
+    if (acts[4].half != want)
+      tb_fail($sformatf("fifth ACT at T%0d.%0d after the first, want T%0d (tFAW)",
+                        (acts[4].half - acts[0].half) / 2, 5 * ((acts[4].half - acts[0].half) % 2),
+                        t.faw));
+  end
+endtask
+
+// A row conflict after a read or a write: the PRE at its earliest half,
+// and the ACT at tRP after it or tRC after the first ACT
+task automatic conflict_sample(timing_t t, bit first_is_write, int bank, int row);
+  bit valid;
+  cmd_entry_t act_a;
+  cmd_entry_t pre;
+  cmd_entry_t act_b;
+  longint last_column;
+  longint want_pre;
+  longint want_act;
+  row_conflict(first_is_write, bank, row, row + 1, valid, act_a, pre, act_b, last_column);
+  if (!valid) begin
+    $display("tb_hbmc: conflict sample in bank %0d skipped, a refresh fell into it", bank);
+    return;
+  end
+  want_pre = act_a.half + t.ras_h;
+  if (first_is_write) begin
+    if (last_column + 2 * (t.wl + 2) + t.wr_h > want_pre)
+      want_pre = last_column + 2 * (t.wl + 2) + t.wr_h;
+  end else begin
+    if (last_column + t.rtp_h > want_pre) want_pre = last_column + t.rtp_h;
+  end
+  want_act = rising_at_or_after(pre.half + t.rp_h);
+  if (act_a.half + 2 * t.rc > want_act) want_act = act_a.half + 2 * t.rc;
+  $display("tb_hbmc: %s in bank %0d: ACT at T0, PRE at T%0d.%0d, next ACT at T%0d.%0d",
+           first_is_write ? "WR" : "RD", bank, (pre.half - act_a.half) / 2,
+           5 * ((pre.half - act_a.half) % 2), (act_b.half - act_a.half) / 2,
+           5 * ((act_b.half - act_a.half) % 2));
+  if (pre.half != want_pre)
+    tb_fail($sformatf("PRE at ACT + %0d halves, want %0d (%s)", pre.half - act_a.half,
+                      want_pre - act_a.half, first_is_write ? "tRAS, tWR" : "tRAS, tRTP"));
+  if (act_b.half != want_act)
+    tb_fail($sformatf("ACT at ACT + %0d halves, want %0d (tRP, tRC)", act_b.half - act_a.half,
+                      want_act - act_a.half));
+endtask
+
+task automatic test_sched_slow();
+  int set;
+  longint start;
+  set = 1;
+  void'($value$plusargs("SET=%d", set));
+  sched_kind = "slow";
+  sched_timing = slow_timing(set);
+  sched_refresh = refresh_value(0, 4, 0, 0, 0);
+  sched_sched1 = {16'(QUEUE_DEPTH / 4), 16'(3 * QUEUE_DEPTH / 4)};
+  sched_write_pct = 40;
+  sched_bursts = 120;
+  void'($value$plusargs("BURSTS=%d", sched_bursts));
+  sched_bring_up();
+
+  // Directed corner cases under the committed set
+  apb.write(REG_SCHED0, SCHED0_IDLE_CLOSE_ONE);
+  faw_sample(sched_timing);
+  conflict_sample(sched_timing, 0, 1, 100);
+  conflict_sample(sched_timing, 0, 5, 110);
+  conflict_sample(sched_timing, 1, 2, 120);
+  conflict_sample(sched_timing, 1, 6, 130);
+  apb.write(REG_SCHED0, SCHED0_DEFAULT);
+
+  // Conflict storm under the same set
+  pick_storm_banks(3, 8);
+  sched_epoch = cycle;
+  start = cycle;
+  sched_traffic();
+  sched_run(300 * sched_bursts, "storm under a slow timing set");
+  print_row_bus("slow timing set", start, cycle);
+  check_storm_binding("slow timing set", 1);
+endtask
