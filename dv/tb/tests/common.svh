@@ -82,6 +82,7 @@ task automatic run_named_test(string name);
     "sched_storm": test_sched_storm();
     "sched_mix": test_sched_mix();
     "sched_slow": test_sched_slow();
+    "sched_refresh": test_sched_refresh();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

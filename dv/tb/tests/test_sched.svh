@@ -682,3 +682,131 @@ task automatic test_sched_slow();
   print_row_bus("slow timing set", start, cycle);
   check_storm_binding("slow timing set", 1);
 endtask
+
+// ---------------------------------------------------------------------------
+// Urgent per-bank refresh with traffic on every bank
+
+// REFpb rounds per SID from the log: a REFab that finds a SID with part of
+// its round done, and the most banks of one PC inside tRFCpb at once
+function automatic void refresh_rounds(int channel, longint from_half, output int interrupted,
+                                       output int most_held);
+  logic [BANKS_PER_SID-1:0] round[2][1 << MAX_SID_BITS];
+  longint busy_until[2][MAX_BANKS];
+  timing_t t;
+  t = channel_timing[channel];
+  interrupted = 0;
+  most_held = 0;
+  for (int pc = 0; pc < 2; pc++) begin
+    for (int sid = 0; sid < (1 << MAX_SID_BITS); sid++) round[pc][sid] = '0;
+    for (int b = 0; b < MAX_BANKS; b++) busy_until[pc][b] = -1;
+  end
+  foreach (decoders[channel].log[k]) begin
+    cmd_entry_t e;
+    int sid;
+    int held;
+    e = decoders[channel].log[k];
+    if (e.half < from_half) continue;
+    sid = int'(e.bank) / BANKS_PER_SID;
+    if (e.kind == DEC_REFAB) begin
+      for (int other = 0; other < (1 << MAX_SID_BITS); other++) begin
+        if (round[e.pc][other] != '0) interrupted++;
+        round[e.pc][other] = '0;
+      end
+    end
+    if (e.kind == DEC_REFPB) begin
+      round[e.pc][sid][int'(e.bank)%BANKS_PER_SID] = 1'b1;
+      if (&round[e.pc][sid]) round[e.pc][sid] = '0;
+      busy_until[e.pc][int'(e.bank)] = e.half + 2 * t.rfcpb;
+      held = 0;
+      for (int b = 0; b < MAX_BANKS; b++) if (busy_until[e.pc][b] > e.half) held++;
+      if (held > most_held) most_held = held;
+    end
+  end
+endfunction
+
+task automatic wait_early_in_round(int max_cycles);
+  logic [BANKS_PER_SID-1:0] round[2][1 << MAX_SID_BITS];
+  int next;
+  for (int pc = 0; pc < 2; pc++)
+    for (int sid = 0; sid < (1 << MAX_SID_BITS); sid++) round[pc][sid] = '0;
+  next = 0;
+  for (int n = 0; n < max_cycles; n++) begin
+    // The log so far only sets up the rounds
+    int seen;
+    seen = (n == 0) ? decoders[0].log.size() : 0;
+    if (n > 0) @(posedge clk);
+    for (; next < decoders[0].log.size(); next++) begin
+      cmd_entry_t e;
+      int sid;
+      e = decoders[0].log[next];
+      sid = int'(e.bank) / BANKS_PER_SID;
+      if (e.kind == DEC_REFAB)
+        for (int other = 0; other < (1 << MAX_SID_BITS); other++) round[e.pc][other] = '0;
+      if (e.kind != DEC_REFPB) continue;
+      round[e.pc][sid][int'(e.bank)%BANKS_PER_SID] = 1'b1;
+      if (&round[e.pc][sid]) round[e.pc][sid] = '0;
+      else if (next >= seen && $countones(round[e.pc][sid]) <= BANKS_PER_SID / 2) return;
+    end
+  end
+endtask
+
+task automatic test_sched_refresh();
+  int refi;
+  int refi_cycles;
+  int worst;
+  int phase_worst;
+  int alarms;
+  int interrupted;
+  int most_held;
+  longint start;
+  refi = (SID_BITS == 0) ? 1200 : 4600;
+  void'($value$plusargs("REFI=%d", refi));
+  sched_kind = "refresh";
+  sched_timing = standard_timing();
+  sched_timing.refi = REFI_BITS'(refi);
+  sched_refresh = refresh_value(1, 1, 0, 0, 0);
+  sched_sched1 = {16'(QUEUE_DEPTH / 4), 16'(3 * QUEUE_DEPTH / 4)};
+  sched_write_pct = 30;
+  sched_bursts = 4000;
+  sched_bring_up();
+  refi_cycles = refi / CK_PER_CYCLE;
+  start = cycle;
+  sched_traffic();
+
+  worst = 0;
+  if (sched_reset_cycle > 0) begin
+    run_and_watch_debt(sched_reset_cycle, phase_worst);
+    sched_reset_in_traffic();
+    sched_traffic();
+  end
+  run_and_watch_debt(4 * refi_cycles, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+
+  // REFab mode once a REFpb round of channel 0 is under half done, then back
+  wait_early_in_round(4 * refi_cycles);
+  $display("tb_hbmc: REFab mode from cycle %0d", cycle);
+  apb.write(REG_REFRESH, refresh_value(0, 1, 0, 0, 0));
+  run_and_watch_debt(2 * refi_cycles, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+  apb.write(REG_REFRESH, sched_refresh);
+  run_and_watch_debt(2 * refi_cycles, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+
+  drop_unsent();
+  wait_idle(50_000, "traffic under urgent refresh");
+  print_row_bus("urgent REFpb", start, cycle);
+  err_count(EVT_REFRESH_ALARM, alarms);
+  foreach (decoders[c]) begin
+    refresh_rounds(c, sched_epoch * HALVES_PER_CYCLE, interrupted, most_held);
+    $display("tb_hbmc: channel %0d: %0d REFpb, %0d REFab, %0d REFab inside a round, at most %0d banks of a PC in tRFCpb",
+             c, decoders[c].count(DEC_REFPB, -1, sched_epoch * HALVES_PER_CYCLE, ALL_TIME),
+             decoders[c].count(DEC_REFAB, -1, sched_epoch * HALVES_PER_CYCLE, ALL_TIME),
+             interrupted, most_held);
+    if (decoders[c].count(DEC_REFPB, -1, sched_epoch * HALVES_PER_CYCLE, ALL_TIME) == 0)
+      tb_fail($sformatf("channel %0d: no REFpb in REFpb mode", c));
+    if (c == 0 && interrupted == 0) tb_fail("no REFab landed inside a REFpb round on channel 0");
+  end
+  $display("tb_hbmc: largest refresh debt %0d, REFRESH_ALARM count %0d", worst, alarms);
+  if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
+  if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+endtask
