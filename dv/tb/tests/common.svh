@@ -83,6 +83,7 @@ task automatic run_named_test(string name);
     "sched_mix": test_sched_mix();
     "sched_slow": test_sched_slow();
     "sched_refresh": test_sched_refresh();
+    "sched_latency": test_sched_latency();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -810,3 +810,65 @@ task automatic test_sched_refresh();
   if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
 endtask
+
+// ---------------------------------------------------------------------------
+// Idle page hits after a storm
+
+task automatic test_sched_latency();
+  int rl;
+  int wl;
+  int worst;
+  int samples;
+  rl = 16;
+  void'($value$plusargs("RL=%d", rl));
+  wl = (rl < 8) ? rl : 8;
+  sched_kind = "latency";
+  sched_timing = timing_with_latency(rl, wl);
+  sched_refresh = refresh_value(0, 4, 0, 0, 0);
+  sched_sched1 = {16'(QUEUE_DEPTH / 4), 16'(3 * QUEUE_DEPTH / 4)};
+  sched_write_pct = 40;
+  sched_bursts = 60;
+  sched_bring_up();
+  pick_storm_banks(3, 8);
+  sched_traffic();
+  sched_run(300 * sched_bursts, "storm before the page hits");
+  repeat (100) @(posedge clk);
+
+  // Each port alone, with no backpressure: open a row, wait, then read the
+  // same line again
+  foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
+  worst   = 0;
+  samples = 0;
+  foreach (masters[p]) begin
+    for (int s = 0; s < 3; s++) begin
+      axi_burst first;
+      axi_burst hit;
+      int from_index;
+      int opened;
+      int bank;
+      bank  = (s == 0) ? sched_banks[p][0] : $urandom_range(build_banks() - 1);
+      first = sched_burst(p, 0, bank, 40 + s, 1, 1, 0);
+      do_burst(first);
+      repeat (60) @(posedge clk);
+      from_index = decoders[p/2].log.size();
+      hit = sched_burst(p, 0, bank, 40 + s, 1, 2, 0);
+      do_burst(hit);
+      opened = 0;
+      for (int k = from_index; k < decoders[p/2].log.size(); k++)
+        if (decoders[p/2].log[k].pc == p % 2 &&
+            decoders[p/2].log[k].kind inside {DEC_ACT, DEC_PREPB, DEC_PREAB, DEC_REFAB, DEC_REFPB})
+          opened++;
+      if (opened != 0) continue;
+      samples++;
+      $display("tb_hbmc: page hit on port %0d bank %0d: AR at %0d, first R beat %0d cycles later",
+               p, bank, hit.t_addr, hit.t_first_data - hit.t_addr);
+      if (hit.t_first_data - hit.t_addr > worst) worst = int'(hit.t_first_data - hit.t_addr);
+    end
+  end
+  $display("tb_hbmc: idle page-hit read latency at RL %0d after a storm: %0d cycles, limit %0d (%0d samples)",
+           rl, worst, latency_limit(rl), samples);
+  if (samples == 0) tb_fail("no sample found the row still open");
+  if (worst > latency_limit(rl))
+    tb_fail($sformatf("page-hit latency %0d cycles at RL %0d, limit %0d", worst, rl,
+                      latency_limit(rl)));
+endtask
