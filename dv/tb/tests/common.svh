@@ -84,6 +84,7 @@ task automatic run_named_test(string name);
     "sched_slow": test_sched_slow();
     "sched_refresh": test_sched_refresh();
     "sched_latency": test_sched_latency();
+    "sched_starve": test_sched_starve();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

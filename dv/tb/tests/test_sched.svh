@@ -1,5 +1,4 @@
-// Scheduler stress: bank conflicts, turnarounds, slow timing sets, urgent
-// per-bank refresh and idle page hits, each optionally cut by a reset
+// Scheduler stress tests
 
 localparam bit [31:0] SCHED0_DEFAULT = 32'h0001_0040;
 
@@ -871,4 +870,93 @@ task automatic test_sched_latency();
   if (worst > latency_limit(rl))
     tb_fail($sformatf("page-hit latency %0d cycles at RL %0d, limit %0d", worst, rl,
                       latency_limit(rl)));
+endtask
+
+// ---------------------------------------------------------------------------
+// A stream of row hits against a conflicting request and urgent refresh
+
+// Every port reads one row of one bank without pause. A read of another row
+// of that bank is aged after AGE_CAP cycles, and from then on the bank takes
+// no new column picks, so we allow AGE_CAP again for the window to drain and
+// 100 cycles for PRE, ACT and the read itself. With +PER_BANK the runs are
+// long enough for urgent REFpb rounds, which outrank the queue, so there the
+// conflicting reads only have to finish and the hit bank must be refreshed.
+task automatic test_sched_starve();
+  int per_bank;
+  int age_cap;
+  int limit;
+  int worst;
+  int samples;
+  int alarms;
+  longint start;
+  bit feeding;
+  per_bank = 0;
+  void'($value$plusargs("PER_BANK=%d", per_bank));
+  sched_kind = "starve";
+  sched_timing = standard_timing();
+  sched_refresh = refresh_value(per_bank, per_bank ? 1 : 4, 0, 0, 0);
+  sched_sched1 = {16'(QUEUE_DEPTH / 4), 16'(3 * QUEUE_DEPTH / 4)};
+  sched_bring_up();
+  foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
+  pick_storm_banks(1, 2);
+  age_cap = 64;
+  limit = 2 * age_cap + 100;
+  start = cycle;
+  worst = 0;
+  samples = 0;
+  feeding = 1;
+
+  fork
+    // Row hits, a few always waiting in each master
+    while (feeding) begin
+      foreach (masters[p])
+        if (masters[p].ar_q.size() < 4)
+          masters[p].submit(sched_burst(p, 0, sched_banks[p][0], sched_rows[p][0],
+                                        $urandom_range(15), $urandom_range(3), 0));
+      @(posedge clk);
+    end
+
+    begin
+      for (int s = 0; s < (per_bank ? 12 : 4); s++) begin
+        axi_burst conflict[NUM_PORTS];
+        repeat (300) @(posedge clk);
+        foreach (masters[p]) begin
+          conflict[p] = sched_burst(p, 0, sched_banks[p][0], sched_rows[p][1], $urandom_range(15),
+                                    9, 0);
+          masters[p].submit(conflict[p]);
+        end
+        foreach (conflict[p]) begin
+          wait_burst(conflict[p], 5000);
+          if (!conflict[p].done) continue;
+          samples++;
+          if (conflict[p].t_done - conflict[p].t_addr > worst)
+            worst = int'(conflict[p].t_done - conflict[p].t_addr);
+        end
+      end
+      feeding = 0;
+    end
+  join
+  wait_idle(20_000, "row hits");
+  print_row_bus("row hits", start, cycle);
+  $display("tb_hbmc: conflicting read inside a row-hit stream: %0d cycles at worst, limit %s (%0d samples)",
+           worst, per_bank ? "none under urgent REFpb" : $sformatf("%0d", limit), samples);
+  if (!per_bank && worst > limit)
+    tb_fail($sformatf("a conflicting read waited %0d cycles behind row hits, limit %0d", worst,
+                      limit));
+
+  // REFpb still reaches the hit bank
+  if (per_bank) foreach (masters[p]) begin
+    int refreshed;
+    refreshed = 0;
+    for (int k = 0; k < decoders[p/2].log.size(); k++)
+      if (decoders[p/2].log[k].kind == DEC_REFPB && decoders[p/2].log[k].pc == p % 2 &&
+          decoders[p/2].log[k].bank == bank_t'(sched_banks[p][0]) &&
+          decoders[p/2].log[k].half >= start * HALVES_PER_CYCLE)
+        refreshed++;
+    if (refreshed == 0)
+      tb_fail($sformatf("port %0d: bank %0d of the row hits was never refreshed", p,
+                        sched_banks[p][0]));
+  end
+  err_count(EVT_REFRESH_ALARM, alarms);
+  if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
 endtask
