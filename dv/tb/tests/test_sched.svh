@@ -6,6 +6,7 @@ localparam bit [31:0] SCHED0_DEFAULT = 32'h0001_0040;
 string sched_kind;
 timing_t sched_timing;
 bit [31:0] sched_refresh;
+bit [31:0] sched_sched0;
 bit [31:0] sched_sched1;
 longint sched_epoch;
 longint sched_reset_cycle;
@@ -288,6 +289,7 @@ function automatic timing_t looser_timing(timing_t a, timing_t b);
 endfunction
 
 task automatic sched_configure();
+  apb.write(REG_SCHED0, sched_sched0);
   apb.write(REG_REFRESH, sched_refresh);
   apb.write(REG_SCHED1, sched_sched1);
   if (sched_timing == standard_timing()) return;
@@ -321,7 +323,17 @@ function automatic void drop_unsent();
   end
 endfunction
 
+// +AGE_CAP and +IDLE_CLOSE override the scheduler settings of a test
 task automatic sched_bring_up();
+  int age_cap;
+  int idle_close;
+  age_cap = 64;
+  idle_close = 0;
+  void'($value$plusargs("AGE_CAP=%d", age_cap));
+  void'($value$plusargs("IDLE_CLOSE=%d", idle_close));
+  sched_sched0 = SCHED0_DEFAULT;
+  sched_sched0[7:0] = 8'(age_cap);
+  sched_sched0[15:8] = 8'(idle_close);
   sched_resets = 0;
   sched_reset_cycle = -1;
   void'($value$plusargs("RESET_AT=%d", sched_reset_cycle));
@@ -670,7 +682,7 @@ task automatic test_sched_slow();
   conflict_sample(sched_timing, 0, 5, 110);
   conflict_sample(sched_timing, 1, 2, 120);
   conflict_sample(sched_timing, 1, 6, 130);
-  apb.write(REG_SCHED0, SCHED0_DEFAULT);
+  apb.write(REG_SCHED0, sched_sched0);
 
   // Conflict storm under the same set
   pick_storm_banks(3, 8);
@@ -899,7 +911,7 @@ task automatic test_sched_starve();
   sched_bring_up();
   foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
   pick_storm_banks(1, 2);
-  age_cap = 64;
+  age_cap = int'(sched_sched0[7:0]);
   limit = 2 * age_cap + 100;
   start = cycle;
   worst = 0;
