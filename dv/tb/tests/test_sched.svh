@@ -351,7 +351,12 @@ endtask
 task automatic sched_reset_in_traffic();
   axi_burst first[$];
   int hold;
-  $display("tb_hbmc: reset in the middle of %s traffic at cycle %0d", sched_kind, cycle);
+  int open_bursts;
+  open_bursts = 0;
+  foreach (masters[p]) open_bursts += masters[p].wr_open.size() + masters[p].rd_open.size();
+  $display("tb_hbmc: reset in the middle of %s traffic at cycle %0d, %0d bursts open", sched_kind,
+           cycle, open_bursts);
+  if (open_bursts == 0) tb_fail("no burst was open when the reset came");
   #(CLOCK_PERIOD / 3);
   rst_n = 1'b0;
   hold  = $urandom_range(12, 3);
