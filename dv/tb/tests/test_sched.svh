@@ -25,6 +25,7 @@ endfunction
 // interface timing rules
 typedef struct {
   int tras_bound;
+  int ras_auto_bound;
   int trtp_bound;
   int twr_bound;
   int trp_bound;
@@ -158,7 +159,10 @@ function automatic void collect_binding(int channel, longint from_half, output b
         if (e.auto_pre && open[e.pc][b]) begin
           longint at;
           at = write ? e.half + 2 * (t.wl + 2 + t.ap_wr) : e.half + 2 * t.ap_rtp;
-          if (at < act_at[e.pc][b] + 2 * t.ap_ras) at = act_at[e.pc][b] + 2 * t.ap_ras;
+          if (at <= act_at[e.pc][b] + 2 * t.ap_ras) begin
+            at = act_at[e.pc][b] + 2 * t.ap_ras;
+            s.ras_auto_bound++;
+          end
           s.auto_closes++;
           if (write) s.closes_after_write++;
           open[e.pc][b] = 0;
@@ -176,9 +180,9 @@ endfunction
 
 function automatic void print_binding(string label, int channel, bind_stats_t s);
   $display(
-      "tb_hbmc: %s, channel %0d: PRE at tRAS %0d, at tRTP %0d, at tWR %0d; ACT at tRP %0d, at tRC %0d; %0d auto-precharges, %0d closes after a write",
+      "tb_hbmc: %s, channel %0d: PRE at tRAS %0d, at tRTP %0d, at tWR %0d; ACT at tRP %0d, at tRC %0d; %0d auto-precharges (%0d at RAS), %0d closes after a write",
       label, channel, s.tras_bound, s.trtp_bound, s.twr_bound, s.trp_bound, s.trc_bound,
-      s.auto_closes, s.closes_after_write);
+      s.auto_closes, s.ras_auto_bound, s.closes_after_write);
   $display(
       "tb_hbmc: %s, channel %0d: shortest ACT-PRE %s, PRE-ACT %s, ACT-ACT %s halves; %0d WR-RD (shortest %s halves after the write data, %0d at tWTR), %0d RD-WR (shortest %s halves, %0d at tRTW)",
       label, channel, limit_text(s.min_act_to_pre), limit_text(s.min_pre_to_act), limit_text(
@@ -426,7 +430,8 @@ task automatic check_storm_binding(string label, bit need_write_close);
     bind_stats_t s;
     collect_binding(c, sched_epoch * HALVES_PER_CYCLE, s);
     print_binding(label, c, s);
-    if (s.tras_bound == 0) tb_fail($sformatf("channel %0d: no PRE went out at tRAS", c));
+    if (s.tras_bound + s.ras_auto_bound == 0)
+      tb_fail($sformatf("channel %0d: no PRE or auto-precharge closed a row at tRAS", c));
     if (s.trp_bound == 0) tb_fail($sformatf("channel %0d: no ACT went out at tRP", c));
     if (need_write_close && s.closes_after_write == 0)
       tb_fail($sformatf("channel %0d: no row was closed after a write", c));
