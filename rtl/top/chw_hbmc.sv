@@ -96,8 +96,7 @@ module chw_hbmc
   logic                         recfg_axi_open          [NUM_PORTS];
   logic                         dram_reset_n            [NUM_CHANNELS];
 
-  // Training and power states are not built yet: their settings are held in
-  // registers only, and no MR8 request or training window is raised
+  // Training and power states
   train_cfg_t                   csr_train;
   logic         [NUM_CHANNELS-1:0] csr_train_wdqs_req;
   logic         [NUM_PORTS-1:0] csr_train_deskew_req;
@@ -107,6 +106,7 @@ module chw_hbmc
   logic         [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
   logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
   pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
+  train_result_t                channel_train_result    [NUM_CHANNELS][2];
   logic                         recfg_csr_fill_done;
   logic                         recfg_refresh_enable    [NUM_CHANNELS];
   logic                         train_recfg_mr8_req     [NUM_CHANNELS];
@@ -114,6 +114,9 @@ module chw_hbmc
   logic                         train_recfg_active      [NUM_CHANNELS];
   logic                         recfg_train_mr8_ack     [NUM_CHANNELS];
   logic                         recfg_train_block       [NUM_CHANNELS];
+  logic                         train_recfg_init_hold   [NUM_CHANNELS];
+  logic                         recfg_train_init_done   [NUM_CHANNELS];
+  logic         [CK_PER_CYCLE-1:0] channel_csr_derr     [NUM_CHANNELS][2];
 
   // Events
   rd_events_t                   rdp_csr_events          [NUM_PORTS];
@@ -128,6 +131,7 @@ module chw_hbmc
   logic                         channel_decerr          [NUM_CHANNELS][2];
   phy_wr_t                      channel_phy_wr          [NUM_CHANNELS][2];
   logic         [UI_PER_CYCLE-1:0] channel_phy_rd_en    [NUM_CHANNELS][2];
+  phy_delay_t                   channel_phy_delay       [NUM_CHANNELS][2];
 
   chw_reset_sync u_reset_sync (
       .clk      (clk),
@@ -180,14 +184,12 @@ module chw_hbmc
       .rdp_csr_events        (rdp_csr_events),
       .axi_csr_decerr        (axi_csr_decerr),
       .phy_aerr              (phy_aerr),
-      .phy_derr              (channel_derr),
+      .phy_derr              (channel_csr_derr),
       .refresh_csr_debt_alarm(refresh_csr_debt_alarm),
       .irq                   (irq)
   );
 
-  // Training and power units not wired yet
-  assign train_csr_status = '{default: train_status_t'(0)};
-  assign train_csr_result = '{default: train_result_t'(0)};
+  // Power states are not built yet
   assign pwr_csr_status = '{default: pwr_status_t'(0)};
   always_comb begin
     recfg_csr_fill_done = 1'b1;
@@ -195,9 +197,7 @@ module chw_hbmc
       recfg_csr_fill_done &= axi_recfg_fill_done[port];
     end
   end
-  assign train_recfg_mr8_req = '{default: 1'b0};
-  assign train_recfg_wdqs2ck = '{default: 1'b0};
-  assign train_recfg_active = '{default: 1'b0};
+
 
   chw_recfg #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -237,6 +237,8 @@ module chw_hbmc
       .recfg_train_mr8_ack   (recfg_train_mr8_ack),
       .recfg_train_block     (recfg_train_block),
       .train_recfg_active    (train_recfg_active),
+      .train_recfg_init_hold (train_recfg_init_hold),
+      .recfg_train_init_done (recfg_train_init_done),
       .recfg_dbi_reset       (recfg_dbi_reset),
       .recfg_axi_fill_req    (recfg_axi_fill_req),
       .axi_recfg_fill_done   (axi_recfg_fill_done),
@@ -294,14 +296,31 @@ module chw_hbmc
         .axi_recfg_fill_done   (channel_fill_done[ch]),
         .recfg_axi_open        ('{recfg_axi_open[P0], recfg_axi_open[P1]}),
         .dram_reset_n          (dram_reset_n[ch]),
+        .csr_train             (csr_train),
+        .csr_train_wdqs_req    (csr_train_wdqs_req[ch]),
+        .csr_train_deskew_req  (csr_train_deskew_req[P1:P0]),
+        .csr_delay             (csr_delay[ch]),
+        .recfg_train_init_done (recfg_train_init_done[ch]),
+        .train_recfg_mr8_req   (train_recfg_mr8_req[ch]),
+        .train_recfg_wdqs2ck   (train_recfg_wdqs2ck[ch]),
+        .train_recfg_active    (train_recfg_active[ch]),
+        .recfg_train_mr8_ack   (recfg_train_mr8_ack[ch]),
+        .recfg_train_block     (recfg_train_block[ch]),
+        .train_recfg_init_hold (train_recfg_init_hold[ch]),
+        .train_csr_status      (train_csr_status[ch]),
+        .train_csr_result      (channel_train_result[ch]),
         .rdp_csr_events        (channel_rd_events[ch]),
         .axi_csr_decerr        (channel_decerr[ch]),
         .refresh_csr_debt_alarm(refresh_csr_debt_alarm[ch]),
         .phy_cmd               (phy_cmd[ch]),
         .phy_wr                (channel_phy_wr[ch]),
         .phy_rd_en             (channel_phy_rd_en[ch]),
-        .phy_rd                ('{phy_rd[P0], phy_rd[P1]})
+        .phy_rd                ('{phy_rd[P0], phy_rd[P1]}),
+        .phy_derr              (channel_derr[ch]),
+        .phy_delay             (channel_phy_delay[ch]),
+        .train_csr_derr        (channel_csr_derr[ch])
     );
+
 
     // Per-PC outputs back to port order
     for (genvar pc = 0; pc < 2; pc++) begin : g_port
@@ -312,7 +331,8 @@ module chw_hbmc
       assign axi_csr_decerr[P0+pc] = channel_decerr[ch][pc];
       assign phy_wr[P0+pc] = channel_phy_wr[ch][pc];
       assign phy_rd_en[P0+pc] = channel_phy_rd_en[ch][pc];
-      assign phy_delay[P0+pc] = csr_delay[ch][pc];
+      assign phy_delay[P0+pc] = channel_phy_delay[ch][pc];
+      assign train_csr_result[P0+pc] = channel_train_result[ch][pc];
       assign channel_derr[ch][pc] = phy_derr[P0+pc];
     end
 
