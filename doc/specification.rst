@@ -68,12 +68,12 @@ Units
    * - ``chw_train``
      - per channel
      - WDQS-to-CK alignment, deskew windows and sweeps, pattern compare, PHY code mux
+   * - ``chw_pwr``
+     - per channel
+     - idle detection, power-down and self-refresh entry and exit, refresh freeze and RAA clear
    * - ``chw_csr``
      - one
      - APB4 registers, shadow timing set, error logs, interrupt
-
-Power states (``chw_pwr``) are specified below but not built yet; see the
-known-issues list in the README.
 
 Request flow
 ------------
@@ -258,7 +258,7 @@ Training
 --------
 
 ``chw_train``, one per channel, runs the WDQS-to-CK alignment of the channel
-and the deskew sweep of each PC. The two exclude each other: an alignment waits
+and the deskew sweep of each PC. The two exclude each other. An alignment waits
 until no deskew window is open and holds new windows off until it has reported.
 While an alignment or a window runs, its codes replace the register codes on
 ``phy_delay`` of the PCs it trains. At every other time the PHY_WDQS,
@@ -290,12 +290,14 @@ Once tMOD has passed, ``chw_recfg`` acknowledges and the sweep starts.
 Both PCs sweep together, each with its own code. The code starts at
 WDQS_SWEEP.LOW and rises by STEP while it is at most HIGH. A STEP of 0 counts
 as 1, and the sum is formed with a carry, so a sweep that reaches 255 ends
-there. Each step takes SETTLE + 1 cycles with the new code on the PHY, then
-SAMPLES cycles (0 counts as 1) in which the DERR bits of the PC are counted,
-three per cycle, and one decision cycle. SETTLE must cover the delay from a
-code change to its DERR, which is two cycles of the frame interface plus the
-PHY's own delay. A step reads Early when more than half of the counted bits are
-high (2 x count > 3 x SAMPLES), and Late otherwise.
+there. A step takes SETTLE + 1 cycles to settle, SAMPLES cycles (0 counts as 1)
+in which the DERR bits of the PC are counted, three per cycle, and one decision
+cycle. Its code is on ``phy_delay`` from the second settle cycle, and DERR is
+registered on entry, so the first counted bits belong to the frame SETTLE - 3
+cycles after the first frame with the new code. SETTLE must therefore be at
+least 3 plus the PHY's own delay between a code and its DERR (the reset value
+is 8). A step reads Early when more than half of the counted bits are high (2 x
+count > 3 x SAMPLES), and Late otherwise.
 
 A PC finds its edge at the first step that reads Late after at least one step
 that read Early, and the trained code is that first Late code. It therefore
@@ -313,12 +315,12 @@ step to the decision cycle of the last, in whole cycles of six pulses, so the
 pulse count is even and at least 18. Then WDQS stops and the alignment asks
 ``chw_recfg`` to clear WDQS2CK. Every bank has been closed since the set, and
 the device would not take a PREab in this mode, so ``chw_recfg`` only holds
-refresh starts, lets tRFC end and writes MR8 with OP3 clear. After tMOD it acknowledges, the channel
-returns to the normal mode with every queued request intact, and after SETTLE
-more cycles the alignment reports. PHY_WDQS.CODE of each PC that found its edge
-is loaded with its trained code. A PC that failed keeps its code, its
-WDQS_FAIL bit is set and TRAIN_FAIL is logged with KIND 1 and GROUPS 0. The
-WDQS_FAIL bits hold the outcome of the last alignment.
+refresh starts, lets tRFC end and writes MR8 with OP3 clear. After tMOD it
+acknowledges, the channel returns to the normal mode with every queued request
+intact, and after SETTLE more cycles the alignment reports. PHY_WDQS.CODE of
+each PC that found its edge is loaded with its trained code. A PC that failed
+keeps its code, its WDQS_FAIL bit is set and TRAIN_FAIL is logged with KIND 1
+and GROUPS 0. The WDQS_FAIL bits hold the outcome of the last alignment.
 
 Deskew windows
 ~~~~~~~~~~~~~~
@@ -350,7 +352,13 @@ while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. When the compare
 results of both reads are in, the window sends PREpb to bank 0 and releases the
 hold, and the register codes return to the PHY in the next cycle.
 ``train_recfg_active`` is high while a window is open, so an update or ARFM
-change waits for it.
+change waits for it. ``train_pwr_pending`` is high while an alignment is
+requested or running, while a window is open and while a sweep has a step
+whose gap has passed. Power-down can therefore be entered in the gap between
+two windows, and the next window wakes the channel. Refresh that is not urgent
+may still issue during a window, and a REF granted before the window's ACT
+delays it by tRFC. The longest windows of the testbench (about 160 cycles at
+RL 16) are of this kind.
 
 A window never lasts longer than DESKEW_LENGTH cycles from the first cycle of
 the hold to the first cycle without it. Until its last RD is granted, a window
@@ -361,7 +369,7 @@ window that stops at that moment::
     reserve = max(RL + 54, WL + ceil(tWR) + 12, ceil(tRAS) + 12) + 30   (CK)
 
 with tWR and tRAS rounded up from halves to whole CK. When the sum reaches the
-limit, the window is aborted: it issues no further command, waits for the
+limit, the window is aborted. It issues no further command, waits for the
 reads it has already issued, sends PREpb if it opened the row and releases the
 hold. The step is repeated in the next window. Four aborted windows in a row
 abandon the sweep. At RL 16 and WL 8 the reserve is 100 CK and a whole window
@@ -417,8 +425,10 @@ Deskew sweep
 A sweep starts on TRAIN_CTRL.DESKEW_REQ of its port, once after initialization
 when DESKEW_AT_INIT is set (after the alignment when WDQS_AT_INIT is set too),
 and periodically DESKEW_INTERVAL cycles after the end of the PC's previous
-sweep, or after reset if no sweep has run. The interval counts only while
-DESKEW_INTERVAL is not zero and the sweep could run. A request while the PC's
+sweep, or after reset if no sweep has run. Between a sweep and the periodic
+sweep that follows it DESKEW_BUSY is low for exactly DESKEW_INTERVAL + 1
+cycles. The interval counts only while DESKEW_INTERVAL is not zero and the
+sweep could run. A request while the PC's
 DESKEW_BUSY is set is dropped. DESKEW_BUSY is set from the request until the
 cycle of the last report, and from initialization while a sweep at
 initialization waits for the alignment.
@@ -481,13 +491,175 @@ no hold, candidate or MR8 request is raised and the PHY carries the register
 codes, which reset to zero. A request in the first cycle after the reset is
 accepted and waits for the initialization.
 
-Power states (not built yet)
-----------------------------
+Power states
+------------
 
-Power-down is entered after an idle time with all banks precharged and left for
-traffic, refresh or maintenance. Self-refresh is entered by request or a longer
-idle time. After PDX and SRX the buses carry parity-valid RNOP and CNOP through
-tXP and tXS, and refresh debt is carried across self-refresh.
+``chw_pwr`` puts its channel into precharge power-down or self-refresh when the
+channel has nothing to do, and brings it back when work arrives. Both PCs enter
+and leave together, because PDE, SRE, PDX and SRX are channel commands. The unit
+only makes requests. The slot packer decides when a power command is legal and
+keeps tXP and tXS, so every command on the pins still passes one legality check.
+
+Idle channel
+~~~~~~~~~~~~
+
+The channel is idle in a cycle when all of the following hold:
+
+* no AR, AW or W valid on either port, and neither port busy (a burst being
+  split, waiting for its data or holding a response)
+* both PCs' queues and issue windows empty
+* both write and read data paths idle
+* no refresh or RFM candidate on either PC
+* no reconfiguration work on the channel (an update requested or running, an
+  ARFM change anywhere, the queues quiesced or refresh held by the sequencer)
+* no training work
+* channel mode normal and initialization done
+
+The unit registers these inputs, so it sees the channel one cycle late. The
+idle time counts consecutive cycles without traffic, reconfiguration or
+training. A refresh candidate blocks an entry and wakes power-down, but it does
+not restart the idle time. Refresh comes at least once per tREFI (about 1,860
+cycles at tCK 0.7 ns), so an idle time longer than that would otherwise never
+run out. An SR_EXIT write restarts the idle time.
+
+Entry
+~~~~~
+
+An entry starts in any of these cases, with the channel idle:
+
+* PWR_IDLE.PD is not 0 and the idle time has reached PD. The queue hold rises
+  PD + 3 cycles after the first idle cycle.
+* PWR_IDLE.SR is not 0 and the idle time has reached SR x 1024 cycles. Time
+  in power-down counts. The hold rises SR x 1024 + 3 cycles after the first
+  idle cycle.
+* PWR_CTRL.SR_ENTER was written for the channel. The hold rises 2 cycles after
+  the write's pulse if the channel is idle, otherwise as soon as it is.
+
+The target is self-refresh when an SR_ENTER request is pending or the SR time
+has run out, and power-down otherwise. The entry then runs these steps:
+
+1. The queues of both PCs are held (``pwr_txq_hold``, ORed into the queue
+   quiesce). Picks stop, but requests can still be inserted.
+2. Two cycles later, when a pick that was in flight as the hold rose would show
+   in the queue status, every PC with an open bank gets one PREab through the
+   slot packer's training row source. Training has that source first, but it
+   is idle here by definition.
+3. Once every bank of both PCs is closed, the unit offers PDE or SRE. The slot
+   packer grants it after tRP and tRFC, in a cycle of its own, and only when no
+   other source has a candidate.
+
+Any wake before the grant cancels the entry. The candidates are withdrawn and
+the hold is released. Because the unit sees its inputs one cycle late, a wake in
+the cycle before the grant or in the grant cycle itself does not stop the
+entry. The unit then keeps that wake and leaves again as soon as the minimum
+stay allows, so the request is served after a legal exit.
+
+Wakes and exit
+~~~~~~~~~~~~~~
+
+.. list-table:: What each event does in each state
+   :header-rows: 1
+
+   * - Event
+     - Power-down
+     - Self-refresh
+   * - AXI valid, a busy port, a queue or data path not empty
+     - PDX
+     - SRX
+   * - reconfiguration work (an update of this channel or an ARFM change)
+     - PDX
+     - SRX
+   * - refresh or RFM candidate
+     - PDX
+     - stays, with refresh frozen
+   * - training work
+     - PDX
+     - stays
+   * - SR_ENTER, or the SR idle time reached
+     - PDX, then SRE
+     - ignored
+   * - SR_EXIT
+     - ignored
+     - SRX
+
+The exit is granted no earlier than PD_MIN + 1 cycles after the PDE grant, or
+SR_MIN + 1 cycles after the SRE grant, and never earlier than 2 cycles. The extra
+cycle is there because the entry may take half-slot 2 or 4 of its cycle while
+the exit takes half-slot 0, so on the pins PDX follows PDE by at least PD_MIN
+whole cycles (6 x PD_MIN half-slots), and SRX follows SRE by at least SR_MIN. A
+wake that arrives during the minimum stay is kept, even if it lasts one cycle.
+Once the unit offers PDX or SRX the candidate stays until it is granted, and
+the slot packer grants it ahead of every other source.
+
+After PDX and SRX the slot packer allows only RNOP and CNOP, with valid APAR,
+until tXP or tXS has passed. This holds for every source, so an update's PREab
+and MRS wait for tXS too. The unit releases the queue hold in the first cycle
+*k* after the exit grant in cycle *g* with 3(*k* - *g*) >= tXP + 2, or
+tXS + 2 after SRX, counted in CK. The 2 CK cover a power command placed on
+half-slot 4 of its cycle. For example, with tXS = 382 CK the hold is released
+128 cycles after the SRX grant.
+
+.. list-table:: What may issue in each state
+   :header-rows: 1
+
+   * - State (PWR_STATUS)
+     - Commands
+   * - ACTIVE, hold low
+     - everything the channel mode allows
+   * - ACTIVE, entry in progress
+     - PREab of the unit, refresh, reconfiguration and training commands, but no new queue picks
+   * - POWER_DOWN
+     - PDX only
+   * - SELF_REFRESH
+     - SRX only
+   * - EXITING
+     - RNOP and CNOP until tXP or tXS has passed, and no queue picks
+
+PWR_STATUS reads POWER_DOWN or SELF_REFRESH from the cycle after the entry
+grant up to the exit grant, and EXITING from the cycle after the exit grant
+until the hold is released.
+
+Refresh across self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pwr_refresh_self_refresh`` is high from the cycle after the SRE grant up to
+and including the SRX grant cycle. Over that time the tREFI timer stops and no
+refresh starts, so the debt at entry is carried across self-refresh, as the
+refresh section of the HBM3 operations chapter requires. An entry waits until
+no refresh candidate is pending, so a channel never enters self-refresh with
+refresh urgent.
+The device stops counting at the SRE on the pins, and when SRE sits on
+half-slot 2 or 4 the device runs 1 or 2 CK longer per stay than the controller.
+
+RAA is cleared after a long enough stay. ``pwr_refresh_raa_clear`` pulses in the
+cycle after an SRX grant in cycle *x* when the SRE grant was in cycle *e* and
+3(*x* - *e*) >= RAASRF x 1024 + 2 CK. The 2 CK again cover the SRE half-slot.
+With RAASRF = 1, a stay of 342 cycles clears RAA and 341 cycles does not. A
+shorter stay leaves RAA unchanged.
+
+Registers
+~~~~~~~~~
+
+.. list-table:: Power-state registers as the unit uses them
+   :header-rows: 1
+
+   * - Register
+     - Effect
+   * - PWR_IDLE.PD, .SR
+     - idle times that start an entry, 0 disables. Writing 0 does not wake a channel
+   * - PWR_CTRL.SR_ENTER[n]
+     - request self-refresh of channel n. Dropped while the channel is in self-refresh
+   * - PWR_CTRL.SR_EXIT[n]
+     - leave self-refresh. It also drops a pending SR_ENTER, cancels an entry not yet granted and restarts the idle time, and it wins over SR_ENTER in the same write
+   * - PWR_MIN.PD_MIN, .SR_MIN
+     - minimum stays in cycles on the pins, kept as described above
+   * - PWR_STATUS.STATE[n]
+     - ACTIVE, POWER_DOWN, SELF_REFRESH or EXITING as above
+   * - PWR_COUNT_n
+     - one count per PDE and per SRE grant, from the unit's one-cycle entry pulses
+
+A reset returns the unit to ACTIVE with the hold released. The channel is then
+initialized again, which resets the device as well.
 
 Errors and interrupts
 ---------------------

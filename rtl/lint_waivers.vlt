@@ -11,14 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr.sv" -match "*'pprot'*"
 // failure fields go to the error log
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfg/chw_csr_port.sv" -match "*'train_result'*"
 
-// Power states are not built yet, so their grant, settings, the training
-// engine's pending flag and the port-busy flag meant for power-down entry
-// have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'pack_pwr_grant'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'axi_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'train_pwr_pending'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_hbmc.sv" -match "*'csr_pwr*'*"
-
 // Training compares the pattern itself and needs no error flag of its reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/chw_channel.sv" -match "*'rdp_train_error'*"
 

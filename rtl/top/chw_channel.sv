@@ -40,6 +40,7 @@ module chw_channel
     input logic         csr_train_wdqs_req,
     input logic   [1:0] csr_train_deskew_req,
     input phy_delay_t   csr_delay             [NUM_PCS],
+    input pwr_cfg_t     csr_pwr,
 
     // Reconfiguration lane of this channel
     input  logic      recfg_txq_quiesce,
@@ -67,6 +68,13 @@ module chw_channel
     input  logic      recfg_train_mr8_ack,
     input  logic      recfg_train_block,
     output logic      train_recfg_init_hold,
+    input  logic      recfg_init_done,
+    input  logic      recfg_busy,
+
+    // Power-state requests and status
+    input  logic        csr_pwr_sr_enter,
+    input  logic        csr_pwr_sr_exit,
+    output pwr_status_t pwr_csr_status,
 
     // Events
     output rd_events_t rdp_csr_events        [NUM_PCS],
@@ -133,6 +141,8 @@ module chw_channel
   logic                            rdp_busy                     [NUM_PCS];
   logic                            axi_busy                     [NUM_PCS];
 
+  logic                            txq_quiesce                  [NUM_PCS];
+
   // Training
   row_cand_t                       train_pack_row_cand          [NUM_PCS];
   col_cand_t                       train_pack_col_cand          [NUM_PCS];
@@ -150,11 +160,18 @@ module chw_channel
   row_cand_t                       txq_row_cand_held            [NUM_PCS];
   logic                            train_pwr_pending;
 
-  // Power states land later
+  // Power states
+  row_cand_t                       pwr_pack_row_cand            [NUM_PCS];
+  logic                            pack_pwr_row_grant           [NUM_PCS];
+  row_cand_t                       maint_pack_row_cand          [NUM_PCS];
+  logic                            pack_maint_row_grant         [NUM_PCS];
   row_cand_t                       pwr_pack_cand;
+  logic                            pwr_pack_exit;
   logic                            pack_pwr_grant;
-
-  assign pwr_pack_cand = '0;
+  logic                            pwr_txq_hold;
+  logic                            pwr_refresh_self_refresh;
+  logic                            pwr_refresh_raa_clear;
+  pwr_state_e                      pwr_train_state;
 
   for (genvar pc = 0; pc < NUM_PCS; pc++) begin : g_pc
     // A training window holds the PC's queue, row commands included, so the
@@ -164,6 +181,13 @@ module chw_channel
     assign refresh_train_act_block[pc] = refresh_txq_act_block[pc][0] || refresh_txq_bank_hold[pc][0];
     // Sweep codes go to the PHY only once the PC's last host burst is off the pins
     assign dp_train_idle[pc] = txq_pc_idle[pc] && !wdp_busy[pc] && !rdp_busy[pc];
+
+    // Training and power share the slot packer's training row source
+    assign maint_pack_row_cand[pc] = train_pack_row_cand[pc].valid ? train_pack_row_cand[pc] :
+        pwr_pack_row_cand[pc];
+    assign pack_train_row_grant[pc] = pack_maint_row_grant[pc] && train_pack_row_cand[pc].valid;
+    assign pack_pwr_row_grant[pc] = pack_maint_row_grant[pc] && !train_pack_row_cand[pc].valid;
+    assign txq_quiesce[pc] = recfg_txq_quiesce || pwr_txq_hold || train_txq_hold[pc];
 
     chw_axi_port #(
         .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -259,7 +283,7 @@ module chw_channel
         .refresh_txq_bank_hold     (refresh_txq_bank_hold[pc]),
         .refresh_txq_act_block     (refresh_txq_act_block[pc]),
         .txq_refresh_bank_demand   (txq_refresh_bank_demand[pc]),
-        .recfg_txq_quiesce         (recfg_txq_quiesce || train_txq_hold[pc]),
+        .recfg_txq_quiesce         (txq_quiesce[pc]),
         .txq_recfg_idle            (txq_pc_idle[pc])
     );
 
@@ -331,12 +355,12 @@ module chw_channel
       .pack_recfg_row_grant(pack_recfg_row_grant),
       .recfg_pack_mrs_cand (recfg_pack_mrs_cand),
       .pack_recfg_mrs_grant(pack_recfg_mrs_grant),
-      .train_pack_row_cand (train_pack_row_cand),
+      .train_pack_row_cand (maint_pack_row_cand),
       .train_pack_col_cand (train_pack_col_cand),
-      .pack_train_row_grant(pack_train_row_grant),
+      .pack_train_row_grant(pack_maint_row_grant),
       .pack_train_col_grant(pack_train_col_grant),
       .pwr_pack_cand       (pwr_pack_cand),
-      .pwr_pack_exit       (1'b0),
+      .pwr_pack_exit       (pwr_pack_exit),
       .pack_pwr_grant      (pack_pwr_grant),
       .pack_pc_grants      (pack_pc_grants),
       .pack_bank_open      (pack_bank_open),
@@ -365,9 +389,54 @@ module chw_channel
       .refresh_recfg_idle      (refresh_recfg_idle),
       .recfg_refresh_drain     (recfg_refresh_drain),
       .refresh_recfg_raa_zero  (refresh_recfg_raa_zero),
-      .pwr_refresh_self_refresh(1'b0),
-      .pwr_refresh_raa_clear   (1'b0),
+      .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .refresh_csr_debt_alarm  (refresh_csr_debt_alarm)
+  );
+
+  // Power states
+  logic axi_pwr_wake;
+  logic axi_pwr_busy;
+  logic txq_pwr_idle;
+  logic refresh_pwr_pending;
+  logic recfg_pwr_pending;
+
+  assign axi_pwr_wake = (|s_axi_arvalid) || (|s_axi_awvalid) || (|s_axi_wvalid);
+  assign axi_pwr_busy = axi_busy[0] || axi_busy[1];
+  assign txq_pwr_idle = txq_recfg_idle && (txq_refresh_bank_demand[0] == '0) &&
+      (txq_refresh_bank_demand[1] == '0);
+  assign refresh_pwr_pending = refresh_pack_cand[0].valid || refresh_pack_cand[1].valid;
+  assign recfg_pwr_pending = recfg_busy || recfg_txq_quiesce || recfg_refresh_hold ||
+      recfg_refresh_drain;
+
+  chw_pwr u_pwr (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_pwr                 (csr_pwr),
+      .cfg_timing              (recfg_timing),
+      .cfg_refresh             (csr_refresh),
+      .cfg_mode                (recfg_mode),
+      .csr_pwr_sr_enter        (csr_pwr_sr_enter),
+      .csr_pwr_sr_exit         (csr_pwr_sr_exit),
+      .recfg_pwr_init_done     (recfg_init_done),
+      .axi_pwr_wake            (axi_pwr_wake),
+      .axi_pwr_busy            (axi_pwr_busy),
+      .txq_pwr_idle            (txq_pwr_idle),
+      .dp_pwr_idle             (dp_recfg_idle),
+      .refresh_pwr_pending     (refresh_pwr_pending),
+      .recfg_pwr_pending       (recfg_pwr_pending),
+      .train_pwr_pending       (train_pwr_pending),
+      .pack_bank_open          (pack_bank_open),
+      .pwr_txq_hold            (pwr_txq_hold),
+      .pwr_pack_row_cand       (pwr_pack_row_cand),
+      .pack_pwr_row_grant      (pack_pwr_row_grant),
+      .pwr_pack_cand           (pwr_pack_cand),
+      .pwr_pack_exit           (pwr_pack_exit),
+      .pack_pwr_grant          (pack_pwr_grant),
+      .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
+      .pwr_train_state         (pwr_train_state),
+      .pwr_csr_status          (pwr_csr_status)
   );
 
   chw_train #(
@@ -393,7 +462,7 @@ module chw_channel
       .txq_train_idle       (dp_train_idle),
       .refresh_train_urgent (refresh_train_urgent),
       .refresh_train_act_block(refresh_train_act_block),
-      .pwr_train_state      (PSTATE_ACTIVE),
+      .pwr_train_state      (pwr_train_state),
       .train_pwr_pending    (train_pwr_pending),
       .train_pack_row_cand  (train_pack_row_cand),
       .pack_train_row_grant (pack_train_row_grant),

@@ -85,6 +85,16 @@ task automatic run_named_test(string name);
     "sched_refresh": test_sched_refresh();
     "sched_latency": test_sched_latency();
     "sched_starve": test_sched_starve();
+    "pwr_regs": test_pwr_regs();
+    "pwr_down": test_pwr_down();
+    "pwr_down_refresh": test_pwr_down_refresh();
+    "pwr_self_refresh": test_pwr_self_refresh();
+    "pwr_sr_idle": test_pwr_sr_idle();
+    "pwr_race": test_pwr_race();
+    "pwr_sr_update": test_pwr_sr_update();
+    "pwr_reset": test_pwr_reset();
+    "pwr_raasrf_edge": test_pwr_raasrf_edge();
+    "pwr_train_wake": test_pwr_train_wake();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
