@@ -17,6 +17,7 @@ APB4 register port.
      |     +--> chw_wdp (RS encode, DBIac, DPAR, WL) --> write lanes
      +--------- chw_rdp (RL, DBI check, RS decode)  <--- read lanes
  chw_csr (APB4, one) ---- chw_recfg (one, a lane per channel)
+ chw_train, chw_pwr (one each per channel) --> chw_slot_pack, phy_delay
 ```
 
 The design is described in `doc/specification.rst`, its ports, frame, timing
@@ -70,10 +71,19 @@ What is built and runs at the top level in both builds:
   sticky status with enables and one interrupt, and the C header
   `sw/chw_hbmc_regs.h`.
 
-Not built yet: training (WDQS-to-CK alignment and per-group deskew) and power
-states (power-down and self-refresh). Their registers exist, the command path
-and refresh already take their commands, and the delay codes on `phy_delay` come
-from the registers.
+- WDQS-to-CK alignment per channel (register request or at initialization):
+  MR8 WDQS2CK through the reconfiguration sequencer, only REF, RFM, NOPs and
+  MRS in the mode, free-running WDQS in whole cycles, a DERR majority filter
+  per step and the Early-to-Late edge per PC.
+- Per-group deskew of T0 to T5 per PC, one direction at a time (coarse grid,
+  write sweep, read sweep, eye centres), in bounded windows on a reserved row
+  that hold only that PC's traffic, on request, at initialization and
+  periodically under traffic. Failures keep the old codes, log the event and
+  raise the interrupt.
+- Power-down after an idle time and self-refresh by request or a longer idle
+  time, with banks closed first, minimum stays, parity-valid NOPs through tXP
+  and tXS, refresh debt frozen across self-refresh and the RAA counters
+  cleared after a stay of at least tRAASRF.
 
 ## Running
 
