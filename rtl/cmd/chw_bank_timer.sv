@@ -14,29 +14,32 @@ module chw_bank_timer
     parameter int SID_BITS = 2,
     localparam int NUM_BANKS = BANKS_PER_SID << SID_BITS,
     localparam int SIDS = 1 << SID_BITS,
+    // SID-indexed state is padded to what a SID index can name
+    localparam int SID_ENTRIES = (SID_BITS > 0) ? SIDS : 2,
     localparam int SID_INDEX_BITS = (SID_BITS > 0) ? SID_BITS : 1,
     localparam int BANK_INDEX_BITS = BA_BITS + SID_BITS
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // The channel-wide values of the table are used by chw_chan_timer
-    input  timer_sets_t                                    table_sets,
+    input  timer_sets_t                                     table_sets,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [            1:0][            1:0] table_bg_sel,
-    input  row_req_t                                       pack_timer_row_query   [ROW_SOURCES],
-    output half_mask_t                                     timer_pack_row_legal   [ROW_SOURCES],
-    input  col_req_t                                       pack_timer_col_query   [COL_SOURCES],
-    output slot_mask_t                                     timer_pack_col_legal   [COL_SOURCES],
-    input  row_grant_t                                     pack_timer_row_grant,
-    input  logic        [ROW_SOURCES-1:0]                  pack_timer_row_take,
-    input  col_place_t  [            1:0]                  pack_timer_col_grant,
-    input  logic        [            1:0][COL_SOURCES-1:0] pack_timer_col_take,
-    output logic        [  MAX_BANKS-1:0]                  timer_pack_bank_open,
-    output logic                                           timer_pack_all_idle,
-    output ready_mask_t                                    timer_pack_idle_ready,
-    output ready_mask_t                                    timer_pack_rfc_ready,
-    output logic                                           timer_pack_refresh_busy
+    input  logic         [            1:0][            1:0] table_bg_sel,
+    input  row_req_t                                        pack_timer_row_query   [ROW_SOURCES],
+    output half_mask_t                                      timer_pack_row_legal   [ROW_SOURCES],
+    input  col_req_t                                        pack_timer_col_query   [COL_SOURCES],
+    output slot_mask_t                                      timer_pack_col_legal   [COL_SOURCES],
+    input  row_grant_t                                      pack_timer_row_grant,
+    input  logic         [ROW_SOURCES-1:0]                  pack_timer_row_take,
+    input  col_place_t   [            1:0]                  pack_timer_col_grant,
+    input  logic         [            1:0][COL_SOURCES-1:0] pack_timer_col_take,
+    output logic         [  MAX_BANKS-1:0]                  timer_pack_bank_open,
+    output logic                                            timer_pack_all_idle,
+    output ready_mask_t                                     timer_pack_idle_ready,
+    output ready_mask_t                                     timer_pack_rfc_ready,
+    output logic                                            timer_pack_refresh_busy,
+    output timer_ready_t                                    timer_txq_ready
 );
 
   typedef struct packed {
@@ -63,7 +66,7 @@ module chw_bank_timer
   half_count_t round_q;
   half_count_t pc_rd_q;
   half_count_t pc_wr_q;
-  logic [SIDS-1:0][BANKS_PER_SID-1:0] round_done_q;
+  logic [SID_ENTRIES-1:0][BANKS_PER_SID-1:0] round_done_q;
 
   function automatic half_count_t count_down(half_count_t value);
     return (value > half_count_t'(HALVES_PER_CYCLE)) ? value - half_count_t'(HALVES_PER_CYCLE) : '0;
@@ -298,6 +301,32 @@ module chw_bank_timer
     end
   end
 
+  // Grants per bank
+  logic [NUM_BANKS-1:0] bank_act_hit;
+  logic [NUM_BANKS-1:0] bank_reopen_hit;
+  logic [NUM_BANKS-1:0][1:0] bank_col_hit;
+  logic [NUM_BANKS-1:0][1:0] bank_close_hit;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_act_hit[b] = 1'b0;
+      bank_reopen_hit[b] = 1'b0;
+      for (int q = 0; q < ROW_SOURCES; q++) begin
+        bank_act_hit[b] |= pack_timer_row_take[q] && row_query_act[q][b];
+        bank_reopen_hit[b] |= pack_timer_row_take[q] &&
+            (row_query_reopen[q][b] || row_query_preab[q]);
+      end
+      for (int j = 0; j < 2; j++) begin
+        bank_col_hit[b][j]   = 1'b0;
+        bank_close_hit[b][j] = 1'b0;
+        for (int q = 0; q < COL_SOURCES; q++) begin
+          bank_col_hit[b][j] |= pack_timer_col_take[j][q] && col_query_hit[q][b];
+          bank_close_hit[b][j] |= pack_timer_col_take[j][q] && col_query_close[q][b];
+        end
+      end
+    end
+  end
+
   // Bank timers
   // Each bank sees at most one grant that sets its reopen timer: a PRE never
   // shares a cycle with a column command to its bank.
@@ -315,20 +344,10 @@ module chw_bank_timer
         half_count_t reopen_set;
         half_count_t pre_set;
         bank_timers_t next;
-        act_hit = 1'b0;
-        reopen_hit = 1'b0;
-        for (int q = 0; q < ROW_SOURCES; q++) begin
-          act_hit |= pack_timer_row_take[q] && row_query_act[q][b];
-          reopen_hit |= pack_timer_row_take[q] && (row_query_reopen[q][b] || row_query_preab[q]);
-        end
-        for (int j = 0; j < 2; j++) begin
-          col_hit[j]   = 1'b0;
-          close_hit[j] = 1'b0;
-          for (int q = 0; q < COL_SOURCES; q++) begin
-            col_hit[j] |= pack_timer_col_take[j][q] && col_query_hit[q][b];
-            close_hit[j] |= pack_timer_col_take[j][q] && col_query_close[q][b];
-          end
-        end
+        act_hit = bank_act_hit[b];
+        reopen_hit = bank_reopen_hit[b];
+        col_hit = bank_col_hit[b];
+        close_hit = bank_close_hit[b];
         reopen_set = close_hit[1] ? col_reopen_set[1] :
             (close_hit[0] ? col_reopen_set[0] : row_reopen_set);
         pre_set = col_hit[1] ? col_pre_set[1] :
@@ -360,6 +379,89 @@ module chw_bank_timer
     end
   end
 
+  // Readiness for the queue
+  // Each bit compares this cycle's timer with a fixed horizon and is cleared
+  // when a grant of this cycle moves the timer, so no grant value reaches a
+  // compare. A bank whose state changes is not ready for one cycle.
+  localparam half_count_t ACT_HORIZON = half_count_t'(READY_ACT_HALVES);
+  localparam half_count_t PRE_HORIZON = half_count_t'(READY_PRE_HALVES);
+  localparam half_count_t COL_HORIZON = half_count_t'(READY_COL_HALVES);
+  localparam half_count_t PC_HORIZON = half_count_t'(READY_PC_HALVES);
+  localparam half_count_t PC_SET_HORIZON = half_count_t'(READY_PC_HALVES - HALVES_PER_CYCLE);
+
+  timer_ready_t ready_q;
+  timer_ready_t ready_d;
+
+  always_comb begin
+    logic state_touch;
+    ready_d = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      state_touch = bank_act_hit[b] || bank_reopen_hit[b] || (|bank_close_hit[b]);
+      ready_d.act[b] = !state_touch && bank_q[b].act <= ACT_HORIZON &&
+          (!auto_pre_q[b] || bank_q[b].ap_close <= ACT_HORIZON);
+      ready_d.pre[b] = !state_touch && !(|bank_col_hit[b]) && bank_q[b].pre <= PRE_HORIZON;
+      ready_d.rd[b] = !state_touch && bank_q[b].rd <= COL_HORIZON;
+      ready_d.wr[b] = !state_touch && bank_q[b].wr <= COL_HORIZON;
+    end
+
+    // An ACT of this cycle moves the tFAW window by one entry, and an ACT or
+    // REFpb of this cycle sets tRRD from the table
+    if (row_act) begin
+      ready_d.pc_act = faw_q[FAW_ACTS-2] <= PC_HORIZON &&
+          table_sets.act_rrd[rise_index] <= PC_SET_HORIZON;
+      ready_d.pc_act_next = faw_q[FAW_ACTS-3] <= PC_HORIZON;
+    end else if (row_pb_refresh) begin
+      ready_d.pc_act = faw_q[FAW_ACTS-1] <= PC_HORIZON &&
+          table_sets.ref_rrd[rise_index] <= PC_SET_HORIZON;
+      ready_d.pc_act_next = faw_q[FAW_ACTS-2] <= PC_HORIZON;
+    end else begin
+      ready_d.pc_act = faw_q[FAW_ACTS-1] <= PC_HORIZON && rrd_q <= PC_HORIZON;
+      ready_d.pc_act_next = faw_q[FAW_ACTS-2] <= PC_HORIZON;
+    end
+    ready_d.pc_act = ready_d.pc_act && !row_ab_refresh && rfc_q <= PC_HORIZON;
+    ready_d.pc_act_next = ready_d.pc_act_next && ready_d.pc_act;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= '0;
+    else ready_q <= ready_d;
+  end
+
+  assign timer_txq_ready = ready_q;
+
+  // Timers set by both kinds of column command keep the larger value. The
+  // compares of the counted-down value with every value a grant could write
+  // are made from flops, so the grant only selects a result.
+  typedef logic [1:0][RISE_ENTRIES-1:0] keep_t;  // [write][slot]
+
+  function automatic keep_t keeps_over(half_count_t value, rise_set_t read_set,
+                                       rise_set_t write_set);
+    keep_t keep;
+    for (int slot = 0; slot < RISE_ENTRIES; slot++) begin
+      keep[0][slot] = count_down(value) > read_set[slot];
+      keep[1][slot] = count_down(value) > write_set[slot];
+    end
+    return keep;
+  endfunction
+
+  function automatic half_count_t column_update(half_count_t value, keep_t keep, logic write,
+                                                cslot_t slot, half_count_t set);
+    return keep[write][slot] ? count_down(value) : set;
+  endfunction
+
+  keep_t [BANK_GROUPS-1:0] group_rd_keep;
+  keep_t pc_rd_keep;
+  keep_t pc_wr_keep;
+  logic last_col;
+
+  always_comb begin
+    for (int g = 0; g < BANK_GROUPS; g++) begin
+      group_rd_keep[g] = keeps_over(group_rd_q[g], table_sets.rd_ccdl, table_sets.wr_wtrl);
+    end
+    pc_rd_keep = keeps_over(pc_rd_q, table_sets.rd_ccds, table_sets.wr_wtrs);
+    pc_wr_keep = keeps_over(pc_wr_q, table_sets.rd_rtw, table_sets.wr_ccds);
+  end
+
   // Bank group and SID timers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -375,8 +477,17 @@ module chw_bank_timer
           write_hit[j] = col_wr[j] && (col_group[j] == 2'(g));
         end
         if ((|group_rd_q[g]) || (|hit)) begin
-          group_rd_q[g] <= (|hit) ? max2(count_down(group_rd_q[g]), hit[1] ? col_group_rd_set[1] :
-                                         col_group_rd_set[0]) : count_down(group_rd_q[g]);
+          if (|hit) begin
+            group_rd_q[g] <= column_update(
+                group_rd_q[g],
+                group_rd_keep[g],
+                hit[1] ? col_wr[1] : col_wr[0],
+                pack_timer_col_grant[hit[1]].slot,
+                col_group_rd_set[hit[1]]
+            );
+          end else begin
+            group_rd_q[g] <= count_down(group_rd_q[g]);
+          end
         end
         if ((|group_wr_q[g]) || (|write_hit)) begin
           group_wr_q[g] <= write_hit[1] ? table_sets.wr_ccdl[pack_timer_col_grant[1].slot] :
@@ -404,7 +515,8 @@ module chw_bank_timer
   // kinds of column command and keep the larger value.
   logic [1:0] col_any;
 
-  assign col_any = col_rd | col_wr;
+  assign col_any  = col_rd | col_wr;
+  assign last_col = col_any[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,8 +542,20 @@ module chw_bank_timer
       refpb_q <= row_pb_refresh ? table_sets.ref_rfcpb[rise_index] : count_down(refpb_q);
 
       if (|col_any) begin
-        pc_rd_q <= max2(count_down(pc_rd_q), col_any[1] ? col_pc_rd_set[1] : col_pc_rd_set[0]);
-        pc_wr_q <= max2(count_down(pc_wr_q), col_any[1] ? col_pc_wr_set[1] : col_pc_wr_set[0]);
+        pc_rd_q <= column_update(
+            pc_rd_q,
+            pc_rd_keep,
+            col_wr[last_col],
+            pack_timer_col_grant[last_col].slot,
+            col_pc_rd_set[last_col]
+        );
+        pc_wr_q <= column_update(
+            pc_wr_q,
+            pc_wr_keep,
+            col_wr[last_col],
+            pack_timer_col_grant[last_col].slot,
+            col_pc_wr_set[last_col]
+        );
       end else begin
         pc_rd_q <= count_down(pc_rd_q);
         pc_wr_q <= count_down(pc_wr_q);

@@ -67,7 +67,7 @@ module chw_cmd_encode
           end
         end
         if (row.req.cmd inside {ROW_PDE, ROW_SRE} && half + 1 < HALVES_PER_CYCLE) begin
-          frame.row[half+1] = frame.row[half];
+          frame.row[half+1] = row_pins_first(row.req.cmd, 1'(pc), row.req.bank);
         end
 
         // Power state entry and exit

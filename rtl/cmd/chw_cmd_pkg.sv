@@ -6,10 +6,22 @@ package chw_cmd_pkg;
   // Timers count halves relative to half 0 of the current cycle
   localparam int HALF_COUNT_BITS = 14;
   localparam int RISE_SLOTS = 3;
+  // A two-bit slot index can name a fourth entry, which stays zero
+  localparam int RISE_ENTRIES = 4;
   localparam int HALF_LIMIT = HALVES_PER_CYCLE + 2;
   localparam int HALF_INDEX_BITS = $clog2(HALF_LIMIT);
   localparam int BANK_GROUPS = 4;
   localparam int FAW_ACTS = 4;
+
+  // Readiness horizons in halves, counted from the timer values of the cycle
+  // that registers the readiness. The page policy reads a PRE bit in the next
+  // cycle and its candidate is granted one cycle later. The queues copy the
+  // ACT, RD and WR bits into their entries first, which takes one cycle more,
+  // and a column command is placed in slot 2 at the latest.
+  localparam int READY_PRE_HALVES = 2 * HALVES_PER_CYCLE + HALVES_PER_CYCLE - 1;
+  localparam int READY_ACT_HALVES = 3 * HALVES_PER_CYCLE + HALVES_PER_CYCLE - 2 + 2;
+  localparam int READY_COL_HALVES = 3 * HALVES_PER_CYCLE + HALVES_PER_CYCLE - 2;
+  localparam int READY_PC_HALVES = 2 * HALVES_PER_CYCLE + HALVES_PER_CYCLE - 2 + 2;
 
   // Row query sources of one PC, in priority order below the urgent refresh
   localparam int ROW_SOURCES = 4;
@@ -25,8 +37,10 @@ package chw_cmd_pkg;
   localparam int COL_TXQ1 = 2;
 
   typedef logic [HALF_COUNT_BITS-1:0] half_count_t;
-  typedef half_count_t [RISE_SLOTS-1:0] rise_set_t;  // index = rising half / 2 or column slot
-  typedef half_count_t [HALVES_PER_CYCLE-1:0] any_set_t;  // index = half
+  typedef half_count_t [RISE_ENTRIES-1:0] rise_set_t;  // index = rising half / 2 or column slot
+  // A three-bit half index can name two more entries, which stay zero
+  localparam int HALF_ENTRIES = 8;
+  typedef half_count_t [HALF_ENTRIES-1:0] any_set_t;  // index = half
   typedef logic [HALVES_PER_CYCLE-1:0] half_mask_t;
   typedef logic [CK_PER_CYCLE-1:0] slot_mask_t;
   typedef logic [HALF_LIMIT-1:0] ready_mask_t;  // bit k: timer expired by half k

@@ -42,6 +42,7 @@ module chw_cmd_timer_table
     int unsigned wl_data;
     rp_even = round_even(int'(cfg_timing.rp_h));
     wl_data = 2 * (int'(cfg_timing.wl) + 2);
+    sets_d  = '0;
 
     for (int slot = 0; slot < RISE_SLOTS; slot++) begin
       int unsigned start;

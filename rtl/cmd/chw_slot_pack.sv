@@ -12,36 +12,37 @@ module chw_slot_pack
 #(
     parameter int SID_BITS = 2
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  timing_t                    cfg_timing,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  timing_t                      cfg_timing,
     /* verilator lint_off UNUSEDSIGNAL */
     // APAR is generated whatever MR0 says, so the data-path options are not needed here
-    input  dp_cfg_t                    cfg_dp,
+    input  dp_cfg_t                      cfg_dp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  chan_mode_e                 cfg_mode,
-    input  col_cand_t  [          1:0] txq_pack_col_cand   [2],
-    input  row_cand_t                  txq_pack_row_cand   [2],
-    output logic       [          1:0] pack_txq_col_grant  [2],
-    output logic                       pack_txq_row_grant  [2],
-    input  row_cand_t                  refresh_pack_cand   [2],
-    input  logic                       refresh_pack_urgent [2],
-    output logic                       pack_refresh_grant  [2],
-    input  row_cand_t                  recfg_pack_row_cand [2],
-    output logic                       pack_recfg_row_grant[2],
-    input  col_cand_t                  recfg_pack_mrs_cand,
-    output logic                       pack_recfg_mrs_grant,
-    input  row_cand_t                  train_pack_row_cand [2],
-    input  col_cand_t                  train_pack_col_cand [2],
-    output logic                       pack_train_row_grant[2],
-    output logic                       pack_train_col_grant[2],
-    input  row_cand_t                  pwr_pack_cand,
-    input  logic                       pwr_pack_exit,
-    output logic                       pack_pwr_grant,
-    output pc_grants_t                 pack_pc_grants      [2],
-    output logic       [MAX_BANKS-1:0] pack_bank_open      [2],
-    output logic                       pack_chan_busy,
-    output phy_cmd_t                   phy_cmd
+    input  chan_mode_e                   cfg_mode,
+    input  col_cand_t    [          1:0] txq_pack_col_cand   [2],
+    input  row_cand_t                    txq_pack_row_cand   [2],
+    output logic         [          1:0] pack_txq_col_grant  [2],
+    output logic                         pack_txq_row_grant  [2],
+    input  row_cand_t                    refresh_pack_cand   [2],
+    input  logic                         refresh_pack_urgent [2],
+    output logic                         pack_refresh_grant  [2],
+    input  row_cand_t                    recfg_pack_row_cand [2],
+    output logic                         pack_recfg_row_grant[2],
+    input  col_cand_t                    recfg_pack_mrs_cand,
+    output logic                         pack_recfg_mrs_grant,
+    input  row_cand_t                    train_pack_row_cand [2],
+    input  col_cand_t                    train_pack_col_cand [2],
+    output logic                         pack_train_row_grant[2],
+    output logic                         pack_train_col_grant[2],
+    input  row_cand_t                    pwr_pack_cand,
+    input  logic                         pwr_pack_exit,
+    output logic                         pack_pwr_grant,
+    output pc_grants_t                   pack_pc_grants      [2],
+    output logic         [MAX_BANKS-1:0] pack_bank_open      [2],
+    output timer_ready_t                 pack_txq_ready      [2],
+    output logic                         pack_chan_busy,
+    output phy_cmd_t                     phy_cmd
 );
 
   // Timer table
@@ -196,7 +197,8 @@ module chw_slot_pack
         .timer_pack_all_idle    (all_idle[pc]),
         .timer_pack_idle_ready  (idle_ready[pc]),
         .timer_pack_rfc_ready   (rfc_ready[pc]),
-        .timer_pack_refresh_busy(refresh_busy[pc])
+        .timer_pack_refresh_busy(refresh_busy[pc]),
+        .timer_txq_ready        (pack_txq_ready[pc])
     );
   end
 

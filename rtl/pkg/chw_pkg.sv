@@ -238,6 +238,20 @@ package chw_pkg;
     col_grant_t [1:0] col;
   } pc_grants_t;
 
+  // Bank readiness that a bank timer registers for its queue. A bank bit is
+  // set when the command will be legal by the time the queue's candidate for
+  // it reaches the grant stage, and is cleared for a cycle after any grant
+  // that changes the bank's state. The PC bits cover tRRD, tFAW and tRFC,
+  // the second one as if one more ACT were granted in the current cycle.
+  typedef struct packed {
+    logic [MAX_BANKS-1:0] act;
+    logic [MAX_BANKS-1:0] pre;
+    logic [MAX_BANKS-1:0] rd;
+    logic [MAX_BANKS-1:0] wr;
+    logic pc_act;
+    logic pc_act_next;
+  } timer_ready_t;
+
   typedef enum logic [2:0] {
     MODE_NORMAL,
     MODE_QUIESCED,

@@ -6,18 +6,26 @@ module chw_bank_timer_checker
     parameter  int SID_BITS  = 2,
     localparam int NUM_BANKS = BANKS_PER_SID << SID_BITS
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input row_grant_t                   pack_timer_row_grant,
-    input col_place_t   [          1:0] pack_timer_col_grant,
-    input logic         [NUM_BANKS-1:0] open_q,
-    input logic         [NUM_BANKS-1:0] auto_pre_q,
-    input bank_timers_t [NUM_BANKS-1:0] bank_q,
-    input half_count_t                  rrd_q,
-    input half_count_t  [ FAW_ACTS-1:0] faw_q,
-    input half_count_t                  rfc_q,
-    input half_count_t                  pc_rd_q,
-    input half_count_t                  pc_wr_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input row_grant_t                        pack_timer_row_grant,
+    input col_place_t   [          1:0]      pack_timer_col_grant,
+    input logic         [NUM_BANKS-1:0]      open_q,
+    input logic         [NUM_BANKS-1:0]      auto_pre_q,
+    input bank_timers_t [NUM_BANKS-1:0]      bank_q,
+    input half_count_t                       rrd_q,
+    input half_count_t  [ FAW_ACTS-1:0]      faw_q,
+    input half_count_t                       rfc_q,
+    input half_count_t                       pc_rd_q,
+    input half_count_t                       pc_wr_q,
+    input timer_ready_t                      ready_q,
+    input logic         [NUM_BANKS-1:0]      bank_act_hit,
+    input logic         [NUM_BANKS-1:0]      bank_reopen_hit,
+    input logic         [NUM_BANKS-1:0][1:0] bank_col_hit,
+    input logic         [NUM_BANKS-1:0][1:0] bank_close_hit,
+    input logic                              row_act,
+    input logic                              row_pb_refresh,
+    input logic                              row_ab_refresh
 );
 
   function automatic logic all_banks_precharge_by(int half);
@@ -114,6 +122,51 @@ module chw_bank_timer_checker
       row.valid && row.req.cmd == ROW_PREAB |=> open_q == '0)
   else $error("PREab left a bank open");
 
+  // Readiness for the queue holds at the grant stage it was computed for,
+  // unless a later grant moved the timer
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ready
+    logic state_touch;
+    logic pre_touch;
+    assign state_touch = bank_act_hit[b] || bank_reopen_hit[b] || (|bank_close_hit[b]);
+    assign pre_touch   = state_touch || (|bank_col_hit[b]);
+
+    a_pre_ready_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ready_q.pre[b] && !pre_touch |=> int'(bank_q[b].pre) <= HALVES_PER_CYCLE - 1)
+    else $error("PRE reported ready but not legal in the next cycle");
+
+    a_act_ready_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ready_q.act[b] && !state_touch ##1 !state_touch |=>
+        int'(bank_q[b].act) <= HALVES_PER_CYCLE &&
+        (!auto_pre_q[b] || int'(bank_q[b].ap_close) <= HALVES_PER_CYCLE))
+    else $error("ACT reported ready but not legal two cycles later");
+
+    a_rd_ready_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ready_q.rd[b] && !state_touch ##1 !state_touch |=>
+        int'(bank_q[b].rd) <= HALVES_PER_CYCLE - 2)
+    else $error("RD reported ready but not legal two cycles later");
+
+    a_wr_ready_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ready_q.wr[b] && !state_touch ##1 !state_touch |=>
+        int'(bank_q[b].wr) <= HALVES_PER_CYCLE - 2)
+    else $error("WR reported ready but not legal two cycles later");
+  end
+
+  a_pc_act_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_q.pc_act && !row_act && !row_pb_refresh && !row_ab_refresh |=>
+      int'(faw_q[FAW_ACTS-1]) <= HALVES_PER_CYCLE && int'(rrd_q) <= HALVES_PER_CYCLE &&
+      int'(rfc_q) <= HALVES_PER_CYCLE)
+  else $error("ACT reported ready for the PC but tRRD, tFAW or tRFC not met in the next cycle");
+
+  a_pc_act_next_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_q.pc_act_next && row_act |=> int'(faw_q[FAW_ACTS-1]) <= HALVES_PER_CYCLE)
+  else $error("second ACT reported ready but tFAW not met in the next cycle");
+
   // tFAW entries age in order
   for (genvar i = 1; i < FAW_ACTS; i++) begin : g_faw
     a_faw_order :
@@ -137,5 +190,13 @@ bind chw_bank_timer chw_bank_timer_checker #(
     .faw_q               (faw_q),
     .rfc_q               (rfc_q),
     .pc_rd_q             (pc_rd_q),
-    .pc_wr_q             (pc_wr_q)
+    .pc_wr_q             (pc_wr_q),
+    .ready_q             (ready_q),
+    .bank_act_hit        (bank_act_hit),
+    .bank_reopen_hit     (bank_reopen_hit),
+    .bank_col_hit        (bank_col_hit),
+    .bank_close_hit      (bank_close_hit),
+    .row_act             (row_act),
+    .row_pb_refresh      (row_pb_refresh),
+    .row_ab_refresh      (row_ab_refresh)
 );
