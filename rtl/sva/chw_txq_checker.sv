@@ -7,45 +7,51 @@ module chw_txq_checker
     localparam int INDEX_BITS  = $clog2(QUEUE_DEPTH),
     localparam int COUNT_BITS  = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              active,
-    input logic                              write_insert,
-    input logic                              read_insert,
-    input logic                              wr_ready,
-    input logic                              rd_ready,
-    input logic                              resp_valid,
-    input logic                              resp_merged,
-    input logic                              settle_valid,
-    input qidx_t                             settle_row,
-    input logic                              fill_valid,
-    input qidx_t                             fill_row,
-    input logic                              fill_half,
-    input logic                              stage_valid,
-    input win_t                              stage_slot,
-    input col_cand_t [  CAND_PORTS-1:0]      col_cand,
-    input logic      [  CAND_PORTS-1:0]      col_grant,
-    input row_cand_t                         row_cand,
-    input logic                              row_grant,
-    input logic      [   MAX_BANKS-1:0]      bank_hold,
-    input logic      [   MAX_BANKS-1:0]      act_block,
-    input logic                              quiesce,
-    input logic                              idle,
-    input logic                              pick_valid,
-    input win_req_t                          pick_req,
-    input logic      [WINDOW_DEPTH-1:0]      slot_valid,
-    input win_req_t  [WINDOW_DEPTH-1:0]      slot_req,
-    input logic      [   MAX_BANKS-1:0]      bank_open,
-    input logic      [ QUEUE_DEPTH-1:0]      read_valid,
-    input logic      [  COUNT_BITS-1:0]      read_count,
-    input logic      [ QUEUE_DEPTH-1:0]      write_valid,
-    input logic      [  COUNT_BITS-1:0]      write_count,
-    input logic      [ QUEUE_DEPTH-1:0]      write_open,
-    input logic      [ QUEUE_DEPTH-1:0]      write_settled,
-    input logic      [ QUEUE_DEPTH-1:0]      write_match,
-    input logic      [ QUEUE_DEPTH-1:0]      read_match,
-    input logic      [ QUEUE_DEPTH-1:0][1:0] fill_pending,
-    input logic      [ QUEUE_DEPTH-1:0]      write_retire
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 active,
+    input logic                                 write_insert,
+    input logic                                 read_insert,
+    input logic                                 wr_ready,
+    input logic                                 rd_ready,
+    input logic                                 resp_valid,
+    input logic                                 resp_merged,
+    input logic                                 settle_valid,
+    input qidx_t                                settle_row,
+    input logic                                 fill_valid,
+    input qidx_t                                fill_row,
+    input logic                                 fill_half,
+    input logic                                 stage_valid,
+    input win_t                                 stage_slot,
+    input col_cand_t    [  CAND_PORTS-1:0]      col_cand,
+    input logic         [  CAND_PORTS-1:0]      col_grant,
+    input row_cand_t                            row_cand,
+    input logic                                 row_grant,
+    input logic         [   MAX_BANKS-1:0]      bank_hold,
+    input logic         [   MAX_BANKS-1:0]      act_block,
+    input logic                                 quiesce,
+    input logic                                 idle,
+    input logic                                 pick_valid,
+    input win_req_t                             pick_req,
+    input logic         [WINDOW_DEPTH-1:0]      slot_valid,
+    input win_req_t     [WINDOW_DEPTH-1:0]      slot_req,
+    input logic         [   MAX_BANKS-1:0]      bank_open,
+    input logic         [ QUEUE_DEPTH-1:0]      read_valid,
+    input logic         [  COUNT_BITS-1:0]      read_count,
+    input logic         [ QUEUE_DEPTH-1:0]      write_valid,
+    input logic         [  COUNT_BITS-1:0]      write_count,
+    input logic         [ QUEUE_DEPTH-1:0]      write_open,
+    input logic         [ QUEUE_DEPTH-1:0]      write_settled,
+    input logic         [ QUEUE_DEPTH-1:0]      write_match,
+    input logic         [ QUEUE_DEPTH-1:0]      read_match,
+    input logic         [ QUEUE_DEPTH-1:0][1:0] fill_pending,
+    input logic         [ QUEUE_DEPTH-1:0]      write_retire,
+    input timer_ready_t                         ready,
+    input logic                                 read_take,
+    input logic                                 write_take,
+    input logic                                 bypass_take,
+    input logic         [   MAX_BANKS-1:0]      read_bank_ready,
+    input logic         [   MAX_BANKS-1:0]      write_bank_ready
 );
 
   default clocking @(posedge clk);
@@ -155,6 +161,31 @@ module chw_txq_checker
   assert property (pick_valid && pick_req.kind == KIND_WRITE |->
       fill_pending[pick_req.index[INDEX_BITS-1:0]] == '0);
 
+  // Commands follow the bank timer's readiness. A row candidate was chosen
+  // in the previous cycle, and a queued request copied its bank's readiness
+  // one cycle before it was picked.
+  timer_ready_t ready_q;
+  logic [MAX_BANKS-1:0] read_bank_ready_q;
+  logic [MAX_BANKS-1:0] write_bank_ready_q;
+
+  always_ff @(posedge clk) begin
+    ready_q <= ready;
+    read_bank_ready_q <= read_bank_ready;
+    write_bank_ready_q <= write_bank_ready;
+  end
+
+  a_pre_was_ready :
+  assert property (row_cand.valid && row_cand.req.cmd == ROW_PREPB |->
+      ready_q.pre[row_cand.req.bank]);
+  a_act_was_ready :
+  assert property (row_cand.valid && row_cand.req.cmd == ROW_ACT |-> ready_q.pc_act);
+  a_read_pick_ready :
+  assert property (read_take |-> read_bank_ready_q[pick_req.line.bank]);
+  a_write_pick_ready :
+  assert property (write_take |-> write_bank_ready_q[pick_req.line.bank]);
+  a_bypass_pick_ready :
+  assert property (bypass_take |-> ready.rd[pick_req.line.bank]);
+
   // Quiesce
   a_quiesce_no_pick :
   assert property (quiesce |-> !pick_valid);
@@ -166,43 +197,49 @@ endmodule
 bind chw_txq chw_txq_checker #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_chw_txq_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .active       (active_q),
-    .write_insert (write_insert),
-    .read_insert  (read_insert),
-    .wr_ready     (txq_axi_wr_ready),
-    .rd_ready     (txq_axi_rd_ready),
-    .resp_valid   (txq_axi_wr_resp_valid),
-    .resp_merged  (txq_axi_wr_resp_merged),
-    .settle_valid (txq_axi_settle_valid),
-    .settle_row   (txq_axi_settle_row),
-    .fill_valid   (rdp_txq_fill_valid),
-    .fill_row     (rdp_txq_fill_row),
-    .fill_half    (rdp_txq_fill_half),
-    .stage_valid  (txq_wdp_stage_valid),
-    .stage_slot   (txq_wdp_stage_slot),
-    .col_cand     (txq_pack_col_cand),
-    .col_grant    (pack_txq_col_grant),
-    .row_cand     (txq_pack_row_cand),
-    .row_grant    (pack_txq_row_grant),
-    .bank_hold    (refresh_txq_bank_hold),
-    .act_block    (refresh_txq_act_block),
-    .quiesce      (recfg_txq_quiesce),
-    .idle         (txq_recfg_idle),
-    .pick_valid   (pick_valid),
-    .pick_req     (pick_req),
-    .slot_valid   (u_window.slot_valid_q),
-    .slot_req     (u_window.slot_req_q),
-    .bank_open    (u_bank.bank_open_q),
-    .read_valid   (u_rdq.valid_q),
-    .read_count   (u_rdq.count),
-    .write_valid  (u_wrq.valid_q),
-    .write_count  (u_wrq.count),
-    .write_open   (u_wrq.open_now & u_wrq.keeps_settled),
-    .write_settled(u_wrq.settled_q),
-    .write_match  (u_wrq.write_match),
-    .read_match   (u_wrq.read_match),
-    .fill_pending (u_wrq.fill_pending_q),
-    .write_retire (u_wrq.retire)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .active          (active_q),
+    .write_insert    (write_insert),
+    .read_insert     (read_insert),
+    .wr_ready        (txq_axi_wr_ready),
+    .rd_ready        (txq_axi_rd_ready),
+    .resp_valid      (txq_axi_wr_resp_valid),
+    .resp_merged     (txq_axi_wr_resp_merged),
+    .settle_valid    (txq_axi_settle_valid),
+    .settle_row      (txq_axi_settle_row),
+    .fill_valid      (rdp_txq_fill_valid),
+    .fill_row        (rdp_txq_fill_row),
+    .fill_half       (rdp_txq_fill_half),
+    .stage_valid     (txq_wdp_stage_valid),
+    .stage_slot      (txq_wdp_stage_slot),
+    .col_cand        (txq_pack_col_cand),
+    .col_grant       (pack_txq_col_grant),
+    .row_cand        (txq_pack_row_cand),
+    .row_grant       (pack_txq_row_grant),
+    .bank_hold       (refresh_txq_bank_hold),
+    .act_block       (refresh_txq_act_block),
+    .quiesce         (recfg_txq_quiesce),
+    .idle            (txq_recfg_idle),
+    .pick_valid      (pick_valid),
+    .pick_req        (pick_req),
+    .slot_valid      (u_window.slot_valid_q),
+    .slot_req        (u_window.slot_req_q),
+    .bank_open       (u_bank.bank_open_q),
+    .read_valid      (u_rdq.valid_q),
+    .read_count      (u_rdq.count),
+    .write_valid     (u_wrq.valid_q),
+    .write_count     (u_wrq.count),
+    .write_open      (u_wrq.open_now & u_wrq.keeps_settled),
+    .write_settled   (u_wrq.settled_q),
+    .write_match     (u_wrq.write_match),
+    .read_match      (u_wrq.read_match),
+    .fill_pending    (u_wrq.fill_pending_q),
+    .write_retire    (u_wrq.retire),
+    .ready           (pack_txq_ready),
+    .read_take       (read_take),
+    .write_take      (write_take),
+    .bypass_take     (bypass_take),
+    .read_bank_ready (read_bank_ready),
+    .write_bank_ready(write_bank_ready)
 );

@@ -106,6 +106,7 @@ module chw_channel
   logic                            pack_txq_row_grant           [NUM_PCS];
   pc_grants_t                      pack_pc_grants               [NUM_PCS];
   logic       [MAX_BANKS-1:0]      pack_bank_open               [NUM_PCS];
+  timer_ready_t                    pack_txq_ready               [NUM_PCS];
   logic       [MAX_BANKS-1:0]      refresh_txq_bank_hold        [NUM_PCS];
   logic       [MAX_BANKS-1:0]      refresh_txq_act_block        [NUM_PCS];
   logic       [MAX_BANKS-1:0]      txq_refresh_bank_demand      [NUM_PCS];
@@ -226,6 +227,7 @@ module chw_channel
         .pack_txq_col_grant        (pack_txq_col_grant[pc]),
         .pack_txq_row_grant        (pack_txq_row_grant[pc]),
         .pack_pc_grants            (pack_pc_grants[pc]),
+        .pack_txq_ready            (pack_txq_ready[pc]),
         .refresh_txq_bank_hold     (refresh_txq_bank_hold[pc]),
         .refresh_txq_act_block     (refresh_txq_act_block[pc]),
         .txq_refresh_bank_demand   (txq_refresh_bank_demand[pc]),
@@ -309,6 +311,7 @@ module chw_channel
       .pack_pwr_grant      (pack_pwr_grant),
       .pack_pc_grants      (pack_pc_grants),
       .pack_bank_open      (pack_bank_open),
+      .pack_txq_ready      (pack_txq_ready),
       .pack_chan_busy      (pack_chan_busy),
       .phy_cmd             (phy_cmd)
   );

@@ -12,52 +12,53 @@ module chw_txq
     parameter int QUEUE_DEPTH = 64,
     parameter int SID_BITS    = 2
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  sched_cfg_t                     cfg_sched,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  sched_cfg_t                       cfg_sched,
     // Only the bank-group select of the timing set is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  timing_t                        cfg_timing,
+    input  timing_t                          cfg_timing,
     /* verilator lint_on UNUSEDSIGNAL */
     // read insert
-    input  logic                           axi_txq_rd_valid,
-    output logic                           txq_axi_rd_ready,
-    input  dram_line_t                     axi_txq_rd_line,
-    input  qidx_t                          axi_txq_rd_rob_row,
+    input  logic                             axi_txq_rd_valid,
+    output logic                             txq_axi_rd_ready,
+    input  dram_line_t                       axi_txq_rd_line,
+    input  qidx_t                            axi_txq_rd_rob_row,
     // write insert
-    input  logic                           axi_txq_wr_valid,
-    output logic                           txq_axi_wr_ready,
-    input  dram_line_t                     axi_txq_wr_line,
-    input  logic       [AXI_STRB_BITS-1:0] axi_txq_wr_strb,
-    output logic                           txq_axi_wr_resp_valid,
-    output qidx_t                          txq_axi_wr_resp_row,
-    output logic                           txq_axi_wr_resp_merged,
-    output logic                           txq_axi_wr_resp_settled,
-    output logic                           txq_axi_settle_valid,
-    output qidx_t                          txq_axi_settle_row,
-    output logic                           txq_axi_settle_error,
+    input  logic                             axi_txq_wr_valid,
+    output logic                             txq_axi_wr_ready,
+    input  dram_line_t                       axi_txq_wr_line,
+    input  logic         [AXI_STRB_BITS-1:0] axi_txq_wr_strb,
+    output logic                             txq_axi_wr_resp_valid,
+    output qidx_t                            txq_axi_wr_resp_row,
+    output logic                             txq_axi_wr_resp_merged,
+    output logic                             txq_axi_wr_resp_settled,
+    output logic                             txq_axi_settle_valid,
+    output qidx_t                            txq_axi_settle_row,
+    output logic                             txq_axi_settle_error,
     // RMW fill results
-    input  logic                           rdp_txq_fill_valid,
-    input  qidx_t                          rdp_txq_fill_row,
-    input  logic                           rdp_txq_fill_half,
-    input  logic                           rdp_txq_fill_uncorrectable,
+    input  logic                             rdp_txq_fill_valid,
+    input  qidx_t                            rdp_txq_fill_row,
+    input  logic                             rdp_txq_fill_half,
+    input  logic                             rdp_txq_fill_uncorrectable,
     // write data staging
-    output logic                           txq_wdp_stage_valid,
-    output win_t                           txq_wdp_stage_slot,
-    output qidx_t                          txq_wdp_stage_row,
+    output logic                             txq_wdp_stage_valid,
+    output win_t                             txq_wdp_stage_slot,
+    output qidx_t                            txq_wdp_stage_row,
     // candidates and grants
-    output col_cand_t  [              1:0] txq_pack_col_cand,
-    output row_cand_t                      txq_pack_row_cand,
-    input  logic       [              1:0] pack_txq_col_grant,
-    input  logic                           pack_txq_row_grant,
-    input  pc_grants_t                     pack_pc_grants,
+    output col_cand_t    [              1:0] txq_pack_col_cand,
+    output row_cand_t                        txq_pack_row_cand,
+    input  logic         [              1:0] pack_txq_col_grant,
+    input  logic                             pack_txq_row_grant,
+    input  pc_grants_t                       pack_pc_grants,
+    input  timer_ready_t                     pack_txq_ready,
     // refresh
-    input  logic       [    MAX_BANKS-1:0] refresh_txq_bank_hold,
-    input  logic       [    MAX_BANKS-1:0] refresh_txq_act_block,
-    output logic       [    MAX_BANKS-1:0] txq_refresh_bank_demand,
+    input  logic         [    MAX_BANKS-1:0] refresh_txq_bank_hold,
+    input  logic         [    MAX_BANKS-1:0] refresh_txq_act_block,
+    output logic         [    MAX_BANKS-1:0] txq_refresh_bank_demand,
     // reconfiguration
-    input  logic                           recfg_txq_quiesce,
-    output logic                           txq_recfg_idle
+    input  logic                             recfg_txq_quiesce,
+    output logic                             txq_recfg_idle
 );
 
   localparam int COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
@@ -69,7 +70,9 @@ module chw_txq
 
   // Bank state
   bank_events_t bank_events;
+  logic [MAX_BANKS-1:0] bank_open_q;
   logic [MAX_BANKS-1:0] bank_open_now;
+  logic [MAX_BANKS-1:0] bank_unserved;
   logic read_hit_now;
   page_t read_page_next;
   page_t write_page_next;
@@ -111,6 +114,11 @@ module chw_txq
   logic [QUEUE_DEPTH-1:0] write_miss;
   bank_t [QUEUE_DEPTH-1:0] write_bank;
 
+  // Bank readiness for each queue's next command: the column command on an
+  // open bank, ACT on a closed one
+  logic [MAX_BANKS-1:0] read_bank_ready;
+  logic [MAX_BANKS-1:0] write_bank_ready;
+
   // Pick
   logic write_mode_q;
   logic bypass_valid;
@@ -127,6 +135,7 @@ module chw_txq
   qidx_t [CAND_PORTS-1:0] written_index;
   logic [MAX_BANKS-1:0] window_bank_busy;
   logic [NUM_BG-1:0] window_group_busy;
+  logic [MAX_SID_BITS-1:0] window_stream_sid;
   logic [MAX_BANKS-1:0] col_stop;
   logic [MAX_BANKS-1:0] act_stop;
   closing_refs_t closing;
@@ -152,20 +161,24 @@ module chw_txq
       .clk            (clk),
       .rst_n          (rst_n),
       .pack_pc_grants (pack_pc_grants),
-      .row_cand_q     (row_cand_q),
-      .row_grant      (pack_txq_row_grant),
-      .col_cand_q     (col_cand_q),
-      .col_grant      (pack_txq_col_grant),
       .read_bank      (axi_txq_rd_line.bank),
       .read_row       (axi_txq_rd_line.row),
       .write_bank     (axi_txq_wr_line.bank),
       .write_row      (axi_txq_wr_line.row),
       .bank_events    (bank_events),
+      .bank_open_q    (bank_open_q),
       .bank_open_now  (bank_open_now),
+      .bank_unserved  (bank_unserved),
       .read_hit_now   (read_hit_now),
       .read_page_next (read_page_next),
       .write_page_next(write_page_next)
   );
+
+  // The registered open state is enough: a bank whose state changed in the
+  // previous cycle is not ready for anything
+  assign read_bank_ready = (bank_open_q & pack_txq_ready.rd) | (~bank_open_q & pack_txq_ready.act);
+  assign write_bank_ready = (bank_open_q & pack_txq_ready.rd & pack_txq_ready.wr) |
+      (~bank_open_q & pack_txq_ready.act);
 
   chw_txq_rdq #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -188,9 +201,11 @@ module chw_txq
       .write_mode       (write_mode_q),
       .col_stop         (col_stop),
       .act_stop         (act_stop),
+      .bank_ready       (read_bank_ready),
       .closing          (closing),
       .row_pending      (row_pending),
       .group_busy       (window_group_busy),
+      .stream_sid       (window_stream_sid),
       .col_valid        (read_col_valid),
       .col_req          (read_col_req),
       .col_class        (read_col_class),
@@ -245,9 +260,11 @@ module chw_txq
       .write_mode        (write_mode_q),
       .col_stop          (col_stop),
       .act_stop          (act_stop),
+      .bank_ready        (write_bank_ready),
       .closing           (closing),
       .row_pending       (row_pending),
       .group_busy        (window_group_busy),
+      .stream_sid        (window_stream_sid),
       .col_valid         (write_col_valid),
       .col_req           (write_col_req),
       .col_class         (write_col_class),
@@ -270,7 +287,8 @@ module chw_txq
   // else is ready, so an idle page-hit read is picked in its insert cycle
   always_comb begin
     bypass_valid = read_insert && !read_wait_valid && read_hit_now && !write_mode_q &&
-        !col_stop[axi_txq_rd_line.bank] && !bank_in(axi_txq_rd_line.bank, closing);
+        pack_txq_ready.rd[axi_txq_rd_line.bank] && !col_stop[axi_txq_rd_line.bank] &&
+        !bank_in(axi_txq_rd_line.bank, closing);
     bypass_req.kind = KIND_READ;
     bypass_req.line = axi_txq_rd_line;
     bypass_req.index = axi_txq_rd_rob_row;
@@ -323,6 +341,7 @@ module chw_txq
       .written_index_q(written_index),
       .bank_busy      (window_bank_busy),
       .group_busy     (window_group_busy),
+      .stream_sid     (window_stream_sid),
       .idle_q         (txq_recfg_idle)
   );
 
@@ -333,6 +352,8 @@ module chw_txq
       .clk               (clk),
       .rst_n             (rst_n),
       .idle_close        (cfg_sched.idle_close),
+      .read_count        (read_count),
+      .write_count       (write_count),
       .read_pending      (read_pending),
       .read_hit          (read_hit),
       .read_miss         (read_miss),
@@ -348,7 +369,12 @@ module chw_txq
       .write_starve_page (write_starve_page),
       .write_bank        (write_bank),
       .window_bank_busy  (window_bank_busy),
+      .bank_open_q       (bank_open_q),
       .bank_open_now     (bank_open_now),
+      .bank_unserved     (bank_unserved),
+      .pre_ready         (pack_txq_ready.pre),
+      .pc_act_ready      (pack_txq_ready.pc_act),
+      .pc_act_next_ready (pack_txq_ready.pc_act_next),
       .refresh_hold      (refresh_txq_bank_hold),
       .refresh_act_block (refresh_txq_act_block),
       .quiesce           (recfg_txq_quiesce),

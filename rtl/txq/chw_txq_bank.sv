@@ -3,9 +3,10 @@
 // We keep the open row of every bank from the registered grant broadcast and
 // turn each cycle's bank changes into a list of events. Queued entries apply
 // the events to their own page state, so a row hit or a closed bank is known
-// per entry from flops. This cycle's own grants are in the list too, which
-// lets the pick see its own ACT, PRE and auto-precharge one cycle before the
-// broadcast shows them.
+// per entry from flops. The queue's own grants reach the entries through the
+// broadcast one cycle later. In that cycle the entries of a changed bank are
+// not eligible, and in the grant cycle itself the closing and pending masks
+// keep the pick away from the bank.
 module chw_txq_bank
   import chw_pkg::*;
   import chw_txq_pkg::*;
@@ -13,27 +14,24 @@ module chw_txq_bank
     parameter  int SID_BITS  = 2,
     localparam int NUM_BANKS = BANKS_PER_SID << SID_BITS
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  pc_grants_t                    pack_pc_grants,
-    input  row_cand_t                     row_cand_q,
-    input  logic                          row_grant,
-    input  col_cand_t    [CAND_PORTS-1:0] col_cand_q,
-    input  logic         [CAND_PORTS-1:0] col_grant,
-    input  bank_t                         read_bank,
-    input  row_t                          read_row,
-    input  bank_t                         write_bank,
-    input  row_t                          write_row,
-    output bank_events_t                  bank_events,
-    output logic         [ MAX_BANKS-1:0] bank_open_now,
-    output logic                          read_hit_now,
-    output page_t                         read_page_next,
-    output page_t                         write_page_next
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  pc_grants_t                   pack_pc_grants,
+    input  bank_t                        read_bank,
+    input  row_t                         read_row,
+    input  bank_t                        write_bank,
+    input  row_t                         write_row,
+    output bank_events_t                 bank_events,
+    output logic         [MAX_BANKS-1:0] bank_open_q,
+    output logic         [MAX_BANKS-1:0] bank_open_now,
+    output logic         [MAX_BANKS-1:0] bank_unserved,
+    output logic                         read_hit_now,
+    output page_t                        read_page_next,
+    output page_t                        write_page_next
 );
 
-  logic [MAX_BANKS-1:0] bank_open_q;
+  logic [MAX_BANKS-1:0] unserved_q;  // opened, no column command yet
   row_t [MAX_BANKS-1:0] open_row_q;
-  bank_events_t broadcast_events;
   page_t read_page_q;
   page_t write_page_q;
 
@@ -74,43 +72,45 @@ module chw_txq_bank
         pack_pc_grants.col[k].req.bank
       );
     end
-    if (row_cand_q.valid && row_grant) bank_events[3] = row_event(row_cand_q.req);
-    for (int k = 0; k < CAND_PORTS; k++) begin
-      bank_events[4+k] = close_event(
-        col_cand_q[k].valid && col_grant[k],
-        col_cand_q[k].req.cmd,
-        col_cand_q[k].req.auto_pre,
-        col_cand_q[k].req.bank
-      );
-    end
-    broadcast_events = '0;
-    broadcast_events[2:0] = bank_events[2:0];
   end
 
-  // Bank state from the broadcast only
+  // Bank state
   for (genvar b = 0; b < MAX_BANKS; b++) begin : g_bank
     if (b < NUM_BANKS) begin : g_used
       logic open_next;
+      logic served;
+      logic opened;
 
       always_comb begin
         open_next = bank_open_q[b];
-        for (int e = 0; e < 3; e++) begin
-          if (broadcast_events[e].valid &&
-              (broadcast_events[e].kind == BANK_CLOSE_ALL || broadcast_events[e].bank == bank_t'(b))) begin
-            open_next = (broadcast_events[e].kind == BANK_OPEN);
+        for (int e = 0; e < NUM_BANK_EVENTS; e++) begin
+          if (bank_events[e].valid &&
+              (bank_events[e].kind == BANK_CLOSE_ALL || bank_events[e].bank == bank_t'(b))) begin
+            open_next = (bank_events[e].kind == BANK_OPEN);
           end
+        end
+      end
+
+      always_comb begin
+        opened = bank_events[0].valid && bank_events[0].kind == BANK_OPEN &&
+            bank_events[0].bank == bank_t'(b);
+        served = !open_next;
+        for (int k = 0; k < CAND_PORTS; k++) begin
+          served |= pack_pc_grants.col[k].valid && pack_pc_grants.col[k].req.bank == bank_t'(b);
         end
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bank_open_q[b] <= 1'b0;
+          unserved_q[b]  <= 1'b0;
           open_row_q[b]  <= '0;
         end else begin
           bank_open_q[b] <= open_next;
-          if (broadcast_events[0].valid && broadcast_events[0].kind == BANK_OPEN &&
-              broadcast_events[0].bank == bank_t'(b)) begin
-            open_row_q[b] <= broadcast_events[0].row;
+          if (opened || served) unserved_q[b] <= opened && open_next;
+          if (bank_events[0].valid && bank_events[0].kind == BANK_OPEN &&
+              bank_events[0].bank == bank_t'(b)) begin
+            open_row_q[b] <= bank_events[0].row;
           end
         end
       end
@@ -118,10 +118,13 @@ module chw_txq_bank
       assign bank_open_now[b] = open_next;
     end else begin : g_unused
       assign bank_open_q[b] = 1'b0;
+      assign unserved_q[b] = 1'b0;
       assign open_row_q[b] = '0;
       assign bank_open_now[b] = 1'b0;
     end
   end
+
+  assign bank_unserved = unserved_q;
 
   // Page lookups for the lines being inserted
   always_comb begin
@@ -132,14 +135,7 @@ module chw_txq_bank
     read_page_next = apply_bank_events(read_page_q, read_bank, read_row, bank_events);
     write_page_next = apply_bank_events(write_page_q, write_bank, write_row, bank_events);
 
-    // Without this cycle's own grants, for the insert-to-pick bypass
-    read_hit_now = read_page_q.hit;
-    for (int e = 0; e < 3; e++) begin
-      if (broadcast_events[e].valid &&
-          (broadcast_events[e].kind == BANK_CLOSE_ALL || broadcast_events[e].bank == read_bank)) begin
-        read_hit_now = (broadcast_events[e].kind == BANK_OPEN) && (broadcast_events[e].row == read_row);
-      end
-    end
+    read_hit_now = read_page_next.hit;
   end
 
 endmodule

@@ -2,22 +2,27 @@
 //
 // We summarize the queued entries per bank (row hits, requests for another
 // row, aged requests for another row) one cycle after their state, and choose
-// one row command per cycle: PRE for a bank that refresh holds, PRE for an
-// aged request's bank, ACT for an aged request, PRE on a known conflict, ACT
-// for the oldest request, and last PRE after the idle time. A PRE never goes
-// to a bank with a window request or a request picked in the same cycle.
+// one row command per cycle among the banks the bank timer reports ready:
+// PRE for a bank that refresh holds, PRE for an aged request's bank, ACT for
+// an aged request, ACT for the oldest request, PRE on a known conflict, and
+// last PRE after the idle time. Banks that need a PRE are served in rotation.
+// A PRE never goes to a bank with a window request or a request picked in the
+// same cycle.
 module chw_txq_page
   import chw_pkg::*;
   import chw_txq_pkg::*;
 #(
     parameter  int QUEUE_DEPTH = 64,
     parameter  int SID_BITS    = 2,
-    localparam int NUM_BANKS   = BANKS_PER_SID << SID_BITS
+    localparam int NUM_BANKS   = BANKS_PER_SID << SID_BITS,
+    localparam int COUNT_BITS  = $clog2(QUEUE_DEPTH + 1)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic          [            7:0] idle_close,
     // queued entries
+    input  logic          [ COUNT_BITS-1:0] read_count,
+    input  logic          [ COUNT_BITS-1:0] write_count,
     input  logic          [QUEUE_DEPTH-1:0] read_pending,
     input  logic          [QUEUE_DEPTH-1:0] read_hit,
     input  logic          [QUEUE_DEPTH-1:0] read_miss,
@@ -33,7 +38,13 @@ module chw_txq_page
     input  bank_t                           write_starve_bank,
     input  page_t                           write_starve_page,
     input  logic          [  MAX_BANKS-1:0] window_bank_busy,
+    input  logic          [  MAX_BANKS-1:0] bank_open_q,
     input  logic          [  MAX_BANKS-1:0] bank_open_now,
+    input  logic          [  MAX_BANKS-1:0] bank_unserved,
+    // bank timer readiness
+    input  logic          [  MAX_BANKS-1:0] pre_ready,
+    input  logic                            pc_act_ready,
+    input  logic                            pc_act_next_ready,
     // refresh and reconfiguration
     input  logic          [  MAX_BANKS-1:0] refresh_hold,
     input  logic          [  MAX_BANKS-1:0] refresh_act_block,
@@ -66,13 +77,18 @@ module chw_txq_page
 
   typedef enum logic [2:0] {
     ROW_CLASS_IDLE_PRE,
-    ROW_CLASS_ACT,
     ROW_CLASS_CONFLICT_PRE,
+    ROW_CLASS_ACT,
     ROW_CLASS_AGED_ACT,
     ROW_CLASS_AGED_PRE,
     ROW_CLASS_HOLD_PRE
   } row_class_e;
 
+  // Queue level from which a row no queued request hits is closed by
+  // auto-precharge
+  localparam int LOADED_LEVEL = QUEUE_DEPTH / 4;
+
+  logic loaded_q;
   logic [MAX_BANKS-1:0] hit_any_q;
   logic [MAX_BANKS-1:0] miss_any_q;
   logic [MAX_BANKS-1:0] aged_miss_q;
@@ -88,17 +104,30 @@ module chw_txq_page
   logic [MAX_BANKS-1:0] pre_conflict;
   logic [MAX_BANKS-1:0] pre_idle;
   logic [MAX_BANKS-1:0] pre_reason;
+  logic [MAX_BANKS-1:0] protected_bank;
 
   row_class_e row_class_q;
   row_cand_t fresh;
   row_class_e fresh_class;
   logic keep;
+  logic act_allowed;
+  bank_t pre_start_q;
+  logic [MAX_BANKS-1:0] pre_upper;
 
-  function automatic logic first_bank(input logic [MAX_BANKS-1:0] mask, output bank_t bank);
+  function automatic bank_t lowest_bank(input logic [MAX_BANKS-1:0] mask);
+    bank_t bank;
     bank = '0;
     for (int b = MAX_BANKS - 1; b >= 0; b--) begin
       if (mask[b]) bank = bank_t'(b);
     end
+    return bank;
+  endfunction
+
+  // First bank of the mask at or after the rotation start, else the lowest
+  function automatic logic first_bank(input logic [MAX_BANKS-1:0] mask,
+                                      input logic [MAX_BANKS-1:0] upper, output bank_t bank);
+    if (|(mask & upper)) bank = lowest_bank(mask & upper);
+    else bank = lowest_bank(mask);
     return |mask;
   endfunction
 
@@ -132,7 +161,10 @@ module chw_txq_page
       miss_any_q <= '0;
       aged_miss_q <= '0;
       demand_q <= '0;
+      loaded_q <= 1'b0;
     end else begin
+      loaded_q <= (COUNT_BITS + 1)'(read_count) + (COUNT_BITS + 1)'(write_count) >=
+          (COUNT_BITS + 1)'(LOADED_LEVEL);
       hit_any_q <= hit_any_d;
       miss_any_q <= miss_any_d;
       aged_miss_q <= aged_miss_d;
@@ -157,16 +189,24 @@ module chw_txq_page
     end
   end
 
-  // Banks that may be precharged now
+  // Banks that may be precharged when the candidate reaches the grant stage
   always_comb begin
     cand_bank_onehot = '0;
     cand_bank_onehot[row_cand_q.req.bank] = row_cand_q.valid;
-    can_close = bank_open_now & ~window_bank_busy & ~cand_bank_onehot;
+    can_close = bank_open_q & ~window_bank_busy & ~cand_bank_onehot & pre_ready;
+    for (int b = 0; b < MAX_BANKS; b++) pre_upper[b] = (bank_t'(b) >= pre_start_q);
+    // A bank opened for a queued request waits for that request's column
+    // command before an aged request of the other row may close it. Column
+    // commands enter the window only once tRCD allows them, and two aged
+    // requests of the two queues would otherwise close each other's rows
+    // forever. The first column command ends the protection, so a stream
+    // of row hits still cannot hold off an aged request.
+    protected_bank = bank_unserved & hit_any_q;
     pre_hold = refresh_hold & can_close;
-    pre_aged = aged_miss_q & can_close;
+    pre_aged = aged_miss_q & ~protected_bank & can_close;
     pre_conflict = miss_any_q & ~hit_any_q & can_close;
     pre_idle = idle & ~hit_any_q & can_close;
-    pre_reason = refresh_hold | aged_miss_q | (miss_any_q & ~hit_any_q) | idle;
+    pre_reason = refresh_hold | (aged_miss_q & ~protected_bank) | (miss_any_q & ~hit_any_q) | idle;
   end
 
   // Fresh row command
@@ -186,7 +226,7 @@ module chw_txq_page
     bank_t act_bank;
     row_t  act_row;
 
-    act_valid = read_act_valid || write_act_valid;
+    act_valid = (read_act_valid || write_act_valid) && act_allowed;
     if (read_act_valid && write_act_valid) begin
       if (read_act_aged != write_act_aged) act_aged = 1'b1;
       else act_aged = read_act_aged;
@@ -199,10 +239,10 @@ module chw_txq_page
     act_bank = use_read ? read_act_bank : write_act_bank;
     act_row = use_read ? read_act_row : write_act_row;
 
-    hold_found = first_bank(pre_hold, hold_bank);
-    aged_found = first_bank(pre_aged, aged_bank);
-    conflict_found = first_bank(pre_conflict, conflict_bank);
-    idle_found = first_bank(pre_idle, idle_bank);
+    hold_found = first_bank(pre_hold, pre_upper, hold_bank);
+    aged_found = first_bank(pre_aged, pre_upper, aged_bank);
+    conflict_found = first_bank(pre_conflict, pre_upper, conflict_bank);
+    idle_found = first_bank(pre_idle, pre_upper, idle_bank);
 
     fresh_class = ROW_CLASS_IDLE_PRE;
     pre_bank = idle_bank;
@@ -214,11 +254,11 @@ module chw_txq_page
       pre_bank = aged_bank;
     end else if (act_valid && act_aged) begin
       fresh_class = ROW_CLASS_AGED_ACT;
+    end else if (act_valid) begin
+      fresh_class = ROW_CLASS_ACT;
     end else if (conflict_found) begin
       fresh_class = ROW_CLASS_CONFLICT_PRE;
       pre_bank = conflict_bank;
-    end else if (act_valid) begin
-      fresh_class = ROW_CLASS_ACT;
     end
 
     fresh = '0;
@@ -237,16 +277,23 @@ module chw_txq_page
     end
   end
 
-  // Keep an offered command unless it was granted, went stale or is beaten
+  // An ACT granted in this cycle takes one tFAW entry from the next ACT
+  assign act_allowed = (row_cand_q.valid && row_grant && row_cand_q.req.cmd == ROW_ACT) ?
+      pc_act_next_ready : pc_act_ready;
+
+  // The fresh choice leaves out the offered command's bank, so an offered
+  // command that was not granted stays while it is still ready and needed
+  // and nothing of a higher class came up
   always_comb begin
     logic  still_needed;
     bank_t bank;
     bank = row_cand_q.req.bank;
     if (row_cand_q.req.cmd == ROW_ACT) begin
       still_needed = !refresh_hold[bank] && !refresh_act_block[bank] && !quiesce &&
-          !bank_open_now[bank];
+          !bank_open_now[bank] && pc_act_ready;
     end else begin
-      still_needed = bank_open_now[bank] && !window_bank_busy[bank] && pre_reason[bank];
+      still_needed = bank_open_q[bank] && !window_bank_busy[bank] && pre_reason[bank] &&
+          pre_ready[bank];
     end
     keep = row_cand_q.valid && !row_grant && still_needed &&
         !(fresh.valid && fresh_class > row_class_q);
@@ -262,11 +309,20 @@ module chw_txq_page
     end
   end
 
+  // Rotation: the search for a bank to precharge starts after the last one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_start_q <= '0;
+    end else if (row_cand_q.valid && row_grant && row_cand_q.req.cmd == ROW_PREPB) begin
+      pre_start_q <= row_cand_q.req.bank + 1'b1;
+    end
+  end
+
   // Masks for the queues and the window. The queues register the stop masks
   // per entry, so a hold stops picks from the next cycle on, while the banks
   // that the offered commands close are compared in the same cycle.
   always_comb begin
-    col_stop = refresh_hold | aged_miss_q;
+    col_stop = refresh_hold | (aged_miss_q & ~protected_bank);
     act_stop = refresh_hold | refresh_act_block;
     closing[0].valid = row_cand_q.valid && row_cand_q.req.cmd == ROW_PREPB;
     closing[0].bank = row_cand_q.req.bank;
@@ -276,7 +332,13 @@ module chw_txq_page
     end
     row_pending.valid = row_cand_q.valid;
     row_pending.bank = row_cand_q.req.bank;
-    close_allowed = refresh_hold | aged_miss_q | (miss_any_q & ~hit_any_q);
+    // Under load a row that no queued request hits is closed with the last
+    // burst, which saves a PRE on the row bus. A light queue keeps the row
+    // open for a later hit. The summary of this cycle is used because a
+    // request picked in the previous cycle is often granted in this one and
+    // must not count as a hit of its own row.
+    close_allowed = refresh_hold | aged_miss_q | (miss_any_d & ~hit_any_d) |
+        (loaded_q ? ~hit_any_d : '0);
   end
 
 endmodule

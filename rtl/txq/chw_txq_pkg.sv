@@ -44,8 +44,8 @@ package chw_txq_pkg;
     row_t row;
   } bank_event_t;
 
-  // Broadcast row and two columns, then this cycle's own row and two columns
-  localparam int NUM_BANK_EVENTS = 6;
+  // Row and two column grants of the broadcast
+  localparam int NUM_BANK_EVENTS = 3;
   typedef bank_event_t [NUM_BANK_EVENTS-1:0] bank_events_t;
 
   typedef struct packed {
@@ -81,6 +81,18 @@ package chw_txq_pkg;
       end
     end
     return next;
+  endfunction
+
+  // Whether a grant of the previous cycle changed the bank. An entry's copy
+  // of its bank's readiness is a cycle older than the bank timer's and does
+  // not know these grants yet.
+  function automatic logic bank_touched(input bank_t bank, input bank_events_t events);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < NUM_BANK_EVENTS; e++) begin
+      found |= events[e].valid && (events[e].kind == BANK_CLOSE_ALL || events[e].bank == bank);
+    end
+    return found;
   endfunction
 
   // Lowest clear bit of a queue's valid vector as {found, index}, found in

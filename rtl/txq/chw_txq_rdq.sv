@@ -11,52 +11,55 @@ module chw_txq_rdq
 #(
     parameter  int QUEUE_DEPTH = 64,
     localparam int INDEX_BITS  = $clog2(QUEUE_DEPTH),
-    localparam int COUNT_BITS  = $clog2(QUEUE_DEPTH + 1)
+    localparam int COUNT_BITS  = $clog2(QUEUE_DEPTH + 1),
+    localparam int RANK_BITS   = 3
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic          [   AGE_BITS-1:0]      age_cap,
-    input  logic                                 bg_aware,
-    input  logic          [            1:0][1:0] bg_sel,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic          [    AGE_BITS-1:0]      age_cap,
+    input  logic                                  bg_aware,
+    input  logic          [             1:0][1:0] bg_sel,
     // insert
-    input  logic                                 insert_valid,
-    input  dram_line_t                           insert_line,
-    input  qidx_t                                insert_rob_row,
-    input  logic                                 insert_wait_valid,
-    input  qidx_t                                insert_wait_index,
-    input  page_t                                insert_page,
-    output logic                                 insert_ready,
+    input  logic                                  insert_valid,
+    input  dram_line_t                            insert_line,
+    input  qidx_t                                 insert_rob_row,
+    input  logic                                  insert_wait_valid,
+    input  qidx_t                                 insert_wait_index,
+    input  page_t                                 insert_page,
+    output logic                                  insert_ready,
     // state changes
-    input  bank_events_t                         bank_events,
-    input  logic          [QUEUE_DEPTH-1:0]      write_retire,
+    input  bank_events_t                          bank_events,
+    input  logic          [ QUEUE_DEPTH-1:0]      write_retire,
     // pick rules
-    input  logic                                 pick_enable,
-    input  logic                                 write_mode,
-    input  logic          [  MAX_BANKS-1:0]      col_stop,
-    input  logic          [  MAX_BANKS-1:0]      act_stop,
-    input  closing_refs_t                        closing,
-    input  bank_ref_t                            row_pending,
-    input  logic          [     NUM_BG-1:0]      group_busy,
+    input  logic                                  pick_enable,
+    input  logic                                  write_mode,
+    input  logic          [   MAX_BANKS-1:0]      col_stop,
+    input  logic          [   MAX_BANKS-1:0]      act_stop,
+    input  logic          [   MAX_BANKS-1:0]      bank_ready,
+    input  closing_refs_t                         closing,
+    input  bank_ref_t                             row_pending,
+    input  logic          [      NUM_BG-1:0]      group_busy,
+    input  logic          [MAX_SID_BITS-1:0]      stream_sid,
     // column pick offer
-    output logic                                 col_valid,
-    output win_req_t                             col_req,
-    output pick_class_t                          col_class,
-    input  logic                                 col_take,
+    output logic                                  col_valid,
+    output win_req_t                              col_req,
+    output pick_class_t                           col_class,
+    input  logic                                  col_take,
     // ACT offer
-    output logic                                 act_valid,
-    output bank_t                                act_bank,
-    output row_t                                 act_row,
-    output logic                                 act_aged,
+    output logic                                  act_valid,
+    output bank_t                                 act_bank,
+    output row_t                                  act_row,
+    output logic                                  act_aged,
     // oldest aged request
-    output logic                                 starve_valid,
-    output bank_t                                starve_bank,
-    output page_t                                starve_page,
+    output logic                                  starve_valid,
+    output bank_t                                 starve_bank,
+    output page_t                                 starve_page,
     // page policy inputs
-    output logic          [QUEUE_DEPTH-1:0]      entry_pending,
-    output logic          [QUEUE_DEPTH-1:0]      entry_hit,
-    output logic          [QUEUE_DEPTH-1:0]      entry_miss,
-    output bank_t         [QUEUE_DEPTH-1:0]      entry_bank,
-    output logic          [ COUNT_BITS-1:0]      count
+    output logic          [ QUEUE_DEPTH-1:0]      entry_pending,
+    output logic          [ QUEUE_DEPTH-1:0]      entry_hit,
+    output logic          [ QUEUE_DEPTH-1:0]      entry_miss,
+    output bank_t         [ QUEUE_DEPTH-1:0]      entry_bank,
+    output logic          [  COUNT_BITS-1:0]      count
 );
 
   logic [QUEUE_DEPTH-1:0] valid_q;
@@ -69,9 +72,14 @@ module chw_txq_rdq
   logic [QUEUE_DEPTH-1:0] aged_q;
   logic [QUEUE_DEPTH-1:0] col_stop_q;
   logic [QUEUE_DEPTH-1:0] act_stop_q;
+  logic [QUEUE_DEPTH-1:0] ready_q;  // bank ready for this entry's next command
   logic [QUEUE_DEPTH-1:0][BG_BITS-1:0] group_q;
   logic [COUNT_BITS-1:0] count_q;
 
+  logic insert_col_stop;
+  logic insert_act_stop;
+  logic insert_bank_ready;
+  logic [BG_BITS-1:0] insert_group;
   logic [INDEX_BITS-1:0] free_index;
   logic free_found;
   logic [QUEUE_DEPTH-1:0] free;
@@ -82,7 +90,7 @@ module chw_txq_rdq
   logic [QUEUE_DEPTH-1:0] group_free;
   logic [2:0][QUEUE_DEPTH-1:0] age_request;
   logic [2:0][QUEUE_DEPTH-1:0] age_grant;
-  logic [2:0][QUEUE_DEPTH-1:0][1:0] age_rank;
+  logic [2:0][QUEUE_DEPTH-1:0][RANK_BITS-1:0] age_rank;
   logic [QUEUE_DEPTH-1:0] entry_aged;
   logic [QUEUE_DEPTH-1:0] col_onehot;
   logic [QUEUE_DEPTH-1:0] act_onehot;
@@ -108,11 +116,24 @@ module chw_txq_rdq
 
   assign insert_ready = free_found;
 
-  // Eligibility from registered state
+  // Bank lookups for the line at the insert port, which the free entry takes
+  always_comb begin
+    insert_col_stop = col_stop[insert_line.bank];
+    insert_act_stop = act_stop[insert_line.bank];
+    insert_bank_ready = bank_ready[insert_line.bank];
+    insert_group = bank_group(insert_line.bank[BA_BITS-1:0], bg_sel);
+  end
+
+  // Eligibility from registered state. A request is offered only when its
+  // bank will take its next command by the time that command is granted.
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      ready[i] = valid_q[i] && !wait_valid_q[i] && pick_enable && (!write_mode || aged_q[i]);
-      group_free[i] = !group_busy[group_q[i]];
+      ready[i] = valid_q[i] && !wait_valid_q[i] && pick_enable && (!write_mode || aged_q[i]) &&
+          ready_q[i] && !bank_touched(line_q[i].bank, bank_events);
+      // A free bank group in the SID of the last pick, so that the window
+      // holds bursts that can follow each other without tCCDR
+      group_free[i] = !group_busy[group_q[i]] &&
+          (line_q[i].bank[BANK_BITS-1:BA_BITS] == stream_sid);
       col_eligible[i] = ready[i] && page_q[i].hit && !col_stop_q[i] &&
           !bank_in(line_q[i].bank, closing);
       act_eligible[i] = ready[i] && !page_q[i].open && !act_stop_q[i] &&
@@ -130,7 +151,9 @@ module chw_txq_rdq
     age_request[1] = act_aged ? (act_eligible & aged_q) : act_eligible;
     age_request[2] = entry_aged;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      age_rank[0][i] = {aged_q[i], !aged_q[i] && bg_aware && group_free[i]};
+      // Aged requests still prefer a free bank group, and only one that has
+      // waited the longest time the age counter holds goes first regardless
+      age_rank[0][i] = {age_q[i] == '1, aged_q[i], bg_aware && group_free[i]};
       age_rank[1][i] = '0;
       age_rank[2][i] = '0;
     end
@@ -139,7 +162,7 @@ module chw_txq_rdq
   chw_age_matrix #(
       .DEPTH(QUEUE_DEPTH),
       .PORTS(3),
-      .RANK_BITS(2)
+      .RANK_BITS(RANK_BITS)
   ) u_age (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -192,10 +215,8 @@ module chw_txq_rdq
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     page_t page_next;
     logic [AGE_BITS-1:0] age_next;
-    bank_t bank_next;
 
     always_comb begin
-      bank_next = free[i] ? insert_line.bank : line_q[i].bank;
       page_next = free[i] ? insert_page :
           apply_bank_events(page_q[i], line_q[i].bank, line_q[i].row, bank_events);
       if (free[i]) age_next = '0;
@@ -213,11 +234,13 @@ module chw_txq_rdq
         aged_q[i] <= 1'b0;
         col_stop_q[i] <= 1'b0;
         act_stop_q[i] <= 1'b0;
+        ready_q[i] <= 1'b0;
         group_q[i] <= '0;
       end else begin
-        col_stop_q[i] <= col_stop[bank_next];
-        act_stop_q[i] <= act_stop[bank_next];
-        group_q[i] <= bank_group(bank_next[BA_BITS-1:0], bg_sel);
+        col_stop_q[i] <= free[i] ? insert_col_stop : col_stop[line_q[i].bank];
+        act_stop_q[i] <= free[i] ? insert_act_stop : act_stop[line_q[i].bank];
+        ready_q[i] <= free[i] ? insert_bank_ready : bank_ready[line_q[i].bank];
+        group_q[i] <= free[i] ? insert_group : bank_group(line_q[i].bank[BA_BITS-1:0], bg_sel);
         if (alloc[i] || taken[i]) valid_q[i] <= alloc[i];
         if (alloc[i]) begin
           wait_valid_q[i] <= insert_wait_valid;

@@ -5,35 +5,38 @@
 // request from its first burst to its last, so the bursts of a request go out
 // in order and auto-precharge rides only on the last one. A free register
 // takes the oldest waiting slot, preferring a bank group other than the one
-// the other register is serving, or the request picked in this cycle.
+// the other register is serving in the same SID, or the request picked in this
+// cycle. Bursts of one SID and two bank groups can follow each other every
+// 2 CK, while a change of SID waits tCCDR.
 module chw_txq_window
   import chw_pkg::*;
   import chw_txq_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            bg_aware,
-    input  logic      [           1:0][1:0] bg_sel,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              bg_aware,
+    input  logic      [             1:0][1:0] bg_sel,
     // pick
-    input  logic                            pick_valid,
-    input  win_req_t                        pick_req,
-    output logic                            pick_ready,
+    input  logic                              pick_valid,
+    input  win_req_t                          pick_req,
+    output logic                              pick_ready,
     // banks where the page policy allows auto-precharge
-    input  logic      [ MAX_BANKS-1:0]      close_allowed,
+    input  logic      [   MAX_BANKS-1:0]      close_allowed,
     // candidates and grants
-    output col_cand_t [CAND_PORTS-1:0]      cand_q,
-    input  logic      [CAND_PORTS-1:0]      cand_grant,
+    output col_cand_t [  CAND_PORTS-1:0]      cand_q,
+    input  logic      [  CAND_PORTS-1:0]      cand_grant,
     // write data staging
-    output logic                            stage_valid_q,
-    output win_t                            stage_slot_q,
-    output qidx_t                           stage_row_q,
+    output logic                              stage_valid_q,
+    output win_t                              stage_slot_q,
+    output qidx_t                             stage_row_q,
     // last WR of a write entry granted in the previous cycle
-    output logic      [CAND_PORTS-1:0]      written_valid_q,
-    output qidx_t     [CAND_PORTS-1:0]      written_index_q,
+    output logic      [  CAND_PORTS-1:0]      written_valid_q,
+    output qidx_t     [  CAND_PORTS-1:0]      written_index_q,
     // occupancy
-    output logic      [ MAX_BANKS-1:0]      bank_busy,
-    output logic      [    NUM_BG-1:0]      group_busy,
-    output logic                            idle_q
+    output logic      [   MAX_BANKS-1:0]      bank_busy,
+    output logic      [      NUM_BG-1:0]      group_busy,
+    output logic      [MAX_SID_BITS-1:0]      stream_sid,
+    output logic                              idle_q
 );
 
   logic [WINDOW_DEPTH-1:0] slot_valid_q;
@@ -51,6 +54,8 @@ module chw_txq_window
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] same_bank;
   logic [WINDOW_DEPTH-1:0][BG_BITS-1:0] slot_group_q;
   logic [CAND_PORTS-1:0][BG_BITS-1:0] cand_group;
+  logic [WINDOW_DEPTH-1:0][MAX_SID_BITS-1:0] slot_sid;
+  logic [CAND_PORTS-1:0][MAX_SID_BITS-1:0] cand_sid;
   win_t free_slot;
   logic pick_fire;
   logic pick_load;
@@ -62,7 +67,8 @@ module chw_txq_window
   logic [WINDOW_DEPTH-1:0] slot_close;
   logic [CAND_PORTS-1:0] load_slot;
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] load_onehot;
-  win_t [CAND_PORTS-1:0] load_index;
+  col_cand_t [WINDOW_DEPTH-1:0] slot_cand;
+  col_cand_t [CAND_PORTS-1:0] load_cand;
   logic [CAND_PORTS-1:0] load_pick;
 
   logic [3:0][WINDOW_DEPTH-1:0] age_request;
@@ -72,17 +78,10 @@ module chw_txq_window
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] preferred;
   logic [WINDOW_DEPTH-1:0] second_request;
   logic [BG_BITS-1:0] oldest_group;
+  logic [MAX_SID_BITS-1:0] oldest_sid;
+  logic [MAX_SID_BITS-1:0] last_sid_q;
   logic [WINDOW_DEPTH-1:0] second_other_group;
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] cand_other_group;
-
-  function automatic win_t slot_index(input logic [WINDOW_DEPTH-1:0] onehot);
-    win_t index;
-    index = '0;
-    for (int s = 0; s < WINDOW_DEPTH; s++) begin
-      if (onehot[s]) index = index | win_t'(s);
-    end
-    return index;
-  endfunction
 
   // Candidate for one burst of a request
   function automatic col_cand_t make_cand(input req_kind_e kind, input bank_t bank,
@@ -111,6 +110,9 @@ module chw_txq_window
   // Slot relations
   always_comb begin
     for (int s = 0; s < WINDOW_DEPTH; s++) begin
+      slot_sid[s] = slot_req_q[s].line.bank[BANK_BITS-1:BA_BITS];
+    end
+    for (int s = 0; s < WINDOW_DEPTH; s++) begin
       for (int t = 0; t < WINDOW_DEPTH; t++) begin
         same_bank[s][t] = (s != t) && slot_valid_q[t] &&
             (slot_req_q[s].line.bank == slot_req_q[t].line.bank);
@@ -118,6 +120,7 @@ module chw_txq_window
     end
     for (int k = 0; k < CAND_PORTS; k++) begin
       cand_group[k] = slot_group_q[cand_q[k].win_slot];
+      cand_sid[k]   = slot_sid[cand_q[k].win_slot];
     end
     waiting   = slot_valid_q & ~slot_offered_q;
     free_slot = '0;
@@ -133,13 +136,19 @@ module chw_txq_window
   // is not serving
   always_comb begin
     oldest_group = '0;
+    oldest_sid   = '0;
     for (int s = 0; s < WINDOW_DEPTH; s++) begin
-      if (oldest[s]) oldest_group = oldest_group | slot_group_q[s];
+      if (oldest[s]) begin
+        oldest_group = oldest_group | slot_group_q[s];
+        oldest_sid   = oldest_sid | slot_sid[s];
+      end
     end
     for (int s = 0; s < WINDOW_DEPTH; s++) begin
-      second_other_group[s] = !bg_aware || (slot_group_q[s] != oldest_group);
+      second_other_group[s] = (slot_sid[s] == oldest_sid) &&
+          (!bg_aware || slot_group_q[s] != oldest_group);
       for (int k = 0; k < CAND_PORTS; k++) begin
-        cand_other_group[k][s] = !bg_aware || !cand_q[1-k].valid || (slot_group_q[s] != cand_group[1-k]);
+        cand_other_group[k][s] = !cand_q[1-k].valid ||
+            ((slot_sid[s] == cand_sid[1-k]) && (!bg_aware || slot_group_q[s] != cand_group[1-k]));
       end
     end
     second_request = waiting & ~oldest;
@@ -220,16 +229,40 @@ module chw_txq_window
       load_pick[0]   = !(|oldest);
       load_pick[1]   = |oldest && !(|second);
     end else begin
+      // Beside a busy register only a request that can follow it 2 CK later
+      // is loaded. Another one would not issue any sooner and would block
+      // the register for a better partner.
       for (int k = 0; k < CAND_PORTS; k++) begin
         if (need[k]) begin
-          load_slot[k]   = |waiting;
+          load_slot[k]   = |(waiting & cand_other_group[k]);
           load_onehot[k] = preferred[k];
           load_pick[k]   = !(|waiting);
         end
       end
     end
-    for (int k = 0; k < CAND_PORTS; k++) load_index[k] = slot_index(load_onehot[k]);
     pick_load = pick_fire && |load_pick;
+  end
+
+  // First burst of every waiting slot, built ahead and selected by one-hot
+  always_comb begin
+    for (int s = 0; s < WINDOW_DEPTH; s++) begin
+      slot_cand[s] = make_cand(
+        slot_req_q[s].kind,
+        slot_req_q[s].line.bank,
+        slot_req_q[s].line.col_pair,
+        slot_req_q[s].index,
+        win_t'(s),
+        slot_first_half[s],
+        slot_single[s],
+        slot_single[s] && slot_close[s]
+      );
+    end
+    for (int k = 0; k < CAND_PORTS; k++) begin
+      load_cand[k] = '0;
+      for (int s = 0; s < WINDOW_DEPTH; s++) begin
+        if (load_onehot[k][s]) load_cand[k] = load_cand[k] | slot_cand[s];
+      end
+    end
   end
 
   // Candidate registers and slot state
@@ -257,17 +290,8 @@ module chw_txq_window
           slot_close[cand_q[k].win_slot]
         );
       end else if (need[k] && load_slot[k]) begin
-        cand_d[k] = make_cand(
-          slot_req_q[load_index[k]].kind,
-          slot_req_q[load_index[k]].line.bank,
-          slot_req_q[load_index[k]].line.col_pair,
-          slot_req_q[load_index[k]].index,
-          load_index[k],
-          slot_first_half[load_index[k]],
-          slot_single[load_index[k]],
-          slot_single[load_index[k]] && slot_close[load_index[k]]
-        );
-        slot_offered_d[load_index[k]] = 1'b1;
+        cand_d[k] = load_cand[k];
+        slot_offered_d = slot_offered_d | load_onehot[k];
       end else if (need[k] && load_pick[k] && pick_fire) begin
         cand_d[k] = make_cand(
           pick_req.kind,
@@ -297,6 +321,7 @@ module chw_txq_window
       stage_valid_q <= 1'b0;
       stage_slot_q <= '0;
       stage_row_q <= '0;
+      last_sid_q <= '0;
       written_valid_q <= '0;
       written_index_q <= '0;
       idle_q <= 1'b1;
@@ -308,6 +333,7 @@ module chw_txq_window
       if (pick_fire) begin
         stage_slot_q <= free_slot;
         stage_row_q  <= pick_req.index;
+        last_sid_q   <= pick_req.line.bank[BANK_BITS-1:BA_BITS];
       end
       for (int k = 0; k < CAND_PORTS; k++) begin
         written_valid_q[k] <= slot_done[k] && (cand_q[k].req.cmd == COL_WR);
@@ -324,6 +350,14 @@ module chw_txq_window
       slot_req_q[free_slot]   <= pick_req;
       slot_group_q[free_slot] <= bank_group(pick_req.line.bank[BA_BITS-1:0], bg_sel);
     end
+  end
+
+  // The SID the queue should pick for: that of a request being issued, whose
+  // bursts need a partner of the same SID in another bank group
+  always_comb begin
+    if (cand_q[0].valid) stream_sid = cand_q[0].req.bank[BANK_BITS-1:BA_BITS];
+    else if (cand_q[1].valid) stream_sid = cand_q[1].req.bank[BANK_BITS-1:BA_BITS];
+    else stream_sid = last_sid_q;
   end
 
   // Occupancy by bank and bank group

@@ -12,7 +12,8 @@ module chw_txq_wrq
 #(
     parameter  int QUEUE_DEPTH = 64,
     localparam int INDEX_BITS  = $clog2(QUEUE_DEPTH),
-    localparam int COUNT_BITS  = $clog2(QUEUE_DEPTH + 1)
+    localparam int COUNT_BITS  = $clog2(QUEUE_DEPTH + 1),
+    localparam int RANK_BITS   = 3
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -53,9 +54,11 @@ module chw_txq_wrq
     input  logic                                   write_mode,
     input  logic          [    MAX_BANKS-1:0]      col_stop,
     input  logic          [    MAX_BANKS-1:0]      act_stop,
+    input  logic          [    MAX_BANKS-1:0]      bank_ready,
     input  closing_refs_t                          closing,
     input  bank_ref_t                              row_pending,
     input  logic          [       NUM_BG-1:0]      group_busy,
+    input  logic          [ MAX_SID_BITS-1:0]      stream_sid,
     // column pick offer
     output logic                                   col_valid,
     output win_req_t                               col_req,
@@ -96,6 +99,7 @@ module chw_txq_wrq
   logic [QUEUE_DEPTH-1:0] aged_q;
   logic [QUEUE_DEPTH-1:0] col_stop_q;
   logic [QUEUE_DEPTH-1:0] act_stop_q;
+  logic [QUEUE_DEPTH-1:0] ready_q;  // bank ready for this entry's next command
   logic [QUEUE_DEPTH-1:0][BG_BITS-1:0] group_q;
   logic [COUNT_BITS-1:0] count_q;
 
@@ -140,12 +144,16 @@ module chw_txq_wrq
   logic [QUEUE_DEPTH-1:0] written;
 
   // Pick
+  logic insert_col_stop;
+  logic insert_act_stop;
+  logic insert_bank_ready;
+  logic [BG_BITS-1:0] insert_group;
   logic [QUEUE_DEPTH-1:0] col_eligible;
   logic [QUEUE_DEPTH-1:0] act_eligible;
   logic [QUEUE_DEPTH-1:0] group_free;
   logic [2:0][QUEUE_DEPTH-1:0] age_request;
   logic [2:0][QUEUE_DEPTH-1:0] age_grant;
-  logic [2:0][QUEUE_DEPTH-1:0][1:0] age_rank;
+  logic [2:0][QUEUE_DEPTH-1:0][RANK_BITS-1:0] age_rank;
   logic [QUEUE_DEPTH-1:0] entry_aged;
   logic [QUEUE_DEPTH-1:0] taken;
 
@@ -185,14 +193,26 @@ module chw_txq_wrq
     retire = written | drop;
   end
 
-  // Column and ACT pick
+  // Bank lookups for the line at the insert port, which the free entry takes
+  always_comb begin
+    insert_col_stop = col_stop[insert_line.bank];
+    insert_act_stop = act_stop[insert_line.bank];
+    insert_bank_ready = bank_ready[insert_line.bank];
+    insert_group = bank_group(insert_line.bank[BA_BITS-1:0], bg_sel);
+  end
+
+  // Column and ACT pick, only for requests whose bank will be ready
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       logic mode_ok;
       logic request;
       mode_ok = write_mode || promoted_q[i] || aged_q[i];
-      request = pick_enable && (fill_ready[i] || (write_ready[i] && mode_ok));
-      group_free[i] = !group_busy[group_q[i]];
+      request = pick_enable && (fill_ready[i] || (write_ready[i] && mode_ok)) && ready_q[i] &&
+          !bank_touched(line_q[i].bank, bank_events);
+      // A free bank group in the SID of the last pick, so that the window
+      // holds bursts that can follow each other without tCCDR
+      group_free[i] = !group_busy[group_q[i]] &&
+          (line_q[i].bank[BANK_BITS-1:BA_BITS] == stream_sid);
       col_eligible[i] = request && page_q[i].hit && !col_stop_q[i] &&
           !bank_in(line_q[i].bank, closing);
       act_eligible[i] = request && !page_q[i].open && !act_stop_q[i] &&
@@ -205,7 +225,9 @@ module chw_txq_wrq
     age_request[1] = act_aged ? (act_eligible & aged_q) : act_eligible;
     age_request[2] = entry_aged;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      age_rank[0][i] = {aged_q[i], !aged_q[i] && bg_aware && group_free[i]};
+      // Aged requests still prefer a free bank group, and only one that has
+      // waited the longest time the age counter holds goes first regardless
+      age_rank[0][i] = {age_q[i] == '1, aged_q[i], bg_aware && group_free[i]};
       age_rank[1][i] = '0;
       age_rank[2][i] = '0;
     end
@@ -214,7 +236,7 @@ module chw_txq_wrq
   chw_age_matrix #(
       .DEPTH(QUEUE_DEPTH),
       .PORTS(3),
-      .RANK_BITS(2)
+      .RANK_BITS(RANK_BITS)
   ) u_age (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -360,16 +382,14 @@ module chw_txq_wrq
   // Entries. As in the read queue, the free entry follows the insert port
   // every cycle and only its control flops wait for the allocation.
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
-    logic  [AGE_BITS-1:0] age_next;
-    logic  [  HALVES-1:0] fill_return;
-    bank_t                bank_next;
+    logic [AGE_BITS-1:0] age_next;
+    logic [  HALVES-1:0] fill_return;
 
     always_comb begin
       if (free[i]) age_next = '0;
       else if (age_q[i] != '1) age_next = age_q[i] + 1'b1;
       else age_next = age_q[i];
       fill_return = fill_here[i] ? (HALVES'(1) << fill_half) : '0;
-      bank_next   = free[i] ? insert_line.bank : line_q[i].bank;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -390,11 +410,13 @@ module chw_txq_wrq
         aged_q[i] <= 1'b0;
         col_stop_q[i] <= 1'b0;
         act_stop_q[i] <= 1'b0;
+        ready_q[i] <= 1'b0;
         group_q[i] <= '0;
       end else begin
-        col_stop_q[i] <= col_stop[bank_next];
-        act_stop_q[i] <= act_stop[bank_next];
-        group_q[i] <= bank_group(bank_next[BA_BITS-1:0], bg_sel);
+        col_stop_q[i] <= free[i] ? insert_col_stop : col_stop[line_q[i].bank];
+        act_stop_q[i] <= free[i] ? insert_act_stop : act_stop[line_q[i].bank];
+        ready_q[i] <= free[i] ? insert_bank_ready : bank_ready[line_q[i].bank];
+        group_q[i] <= free[i] ? insert_group : bank_group(line_q[i].bank[BA_BITS-1:0], bg_sel);
         if (alloc[i] || retire[i]) valid_q[i] <= alloc[i];
         strb_q[i] <= strb_next[i];
         fill_done_q[i] <= fill_done_next[i];

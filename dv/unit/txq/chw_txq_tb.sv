@@ -62,6 +62,7 @@ module chw_txq_tb #(
   logic [MAX_BANKS-1:0] bank_demand;
   logic quiesce;
   logic idle;
+  timer_ready_t timer_ready;
 
   chw_txq #(
       .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -98,6 +99,7 @@ module chw_txq_tb #(
       .pack_txq_col_grant        (col_grant),
       .pack_txq_row_grant        (row_grant),
       .pack_pc_grants            (pc_grants),
+      .pack_txq_ready            (timer_ready),
       .refresh_txq_bank_hold     (bank_hold),
       .refresh_txq_act_block     (act_block),
       .txq_refresh_bank_demand   (bank_demand),
@@ -321,9 +323,19 @@ module chw_txq_tb #(
       if (row_reported_settled[row] && merge_unsettles(row, w.strb))
         fail($sformatf("merge leaves settled row %0d partly written", row));
     end else if (w.strb != '0) begin
+      int youngest;
       if (row_active[row]) fail($sformatf("new entry in live row %0d", row));
+      // A write merges only into the youngest entry of its line; an older
+      // entry may still be open while a younger one waits for it
+      youngest = -1;
       for (int r = 0; r < QUEUE_DEPTH; r++) begin
-        if (row_active[r] && row_line[r] == w.line && !row_staged[r] && !row_fail_expected[r] &&
+        if (row_active[r] && row_line[r] == w.line &&
+            (youngest < 0 || row_group[r] > row_group[youngest])) begin
+          youngest = r;
+        end
+      end
+      for (int r = 0; r < QUEUE_DEPTH; r++) begin
+        if (r == youngest && !row_staged[r] && !row_fail_expected[r] &&
             !(row_reported_settled[r] && merge_unsettles(
                 r, w.strb
             ))) begin
@@ -701,6 +713,21 @@ module chw_txq_tb #(
     trace_cycle();
     for (int b = 0; b < NUM_BANKS; b++) if (!bank_hold[b]) hold_since[b] = cycle;
     cycle++;
+    update_ready();
+  endtask
+
+  // Bank readiness as a bank timer registers it for the next cycle: a PRE
+  // bit for a grant one cycle later, ACT and column bits for two cycles later
+  task automatic update_ready();
+    timer_ready = '0;
+    timer_ready.pc_act = 1'b1;
+    timer_ready.pc_act_next = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      timer_ready.act[b] = !bank_open[b] && cycle + 2 >= bank_close_cycle[b] + MODEL_RP;
+      timer_ready.pre[b] = bank_open[b] && cycle + 1 >= bank_act_cycle[b] + MODEL_RAS;
+      timer_ready.rd[b] = bank_open[b] && cycle + 2 >= bank_act_cycle[b] + MODEL_RCD;
+      timer_ready.wr[b] = timer_ready.rd[b];
+    end
   endtask
 
   task automatic run_cycles(int count);
@@ -1182,6 +1209,7 @@ module chw_txq_tb #(
     bank_hold = '0;
     act_block = '0;
     quiesce = 1'b0;
+    update_ready();
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
