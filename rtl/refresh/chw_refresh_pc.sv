@@ -212,28 +212,55 @@ module chw_refresh_pc
 
   assign round_ok = (round_wait_q == '0);
 
-  // Urgent REFpb target: a SID over the urgency level, its bank held until refreshed
-  bank_lock_t refpb_lock_q;
-  bank_lock_t refpb_lock_next;
-  logic refpb_lock_live;
-  logic [SID_INDEX_BITS-1:0] lock_sid;
-  logic [BA_BITS-1:0] lock_ba;
+  // Urgent REFpb targets: a SID over the urgency level and up to
+  // URGENT_HOLD_BANKS of its banks still due, held until refreshed. Holding a
+  // few banks together lets their precharges and tRP overlap, and a REFpb
+  // goes to whichever held bank closes first. Holding the whole SID would stop
+  // all of its traffic for the rest of the round.
+  localparam int URGENT_HOLD_BANKS = 4;
+
+  typedef struct packed {
+    logic [SID_INDEX_BITS-1:0] sid;
+    logic [BANKS_PER_SID-1:0]  banks;
+  } refpb_lock_t;
+
+  function automatic logic [BANKS_PER_SID-1:0] lowest_banks(input logic [BANKS_PER_SID-1:0] banks);
+    logic [BANKS_PER_SID-1:0] chosen;
+    int taken;
+    chosen = '0;
+    taken  = 0;
+    for (int ba = 0; ba < BANKS_PER_SID; ba++) begin
+      if (banks[ba] && taken < URGENT_HOLD_BANKS) begin
+        chosen[ba] = 1'b1;
+        taken++;
+      end
+    end
+    return chosen;
+  endfunction
+
+  refpb_lock_t refpb_lock_q;
+  refpb_lock_t refpb_lock_next;
+  logic [BANKS_PER_SID-1:0] refpb_lock_live;
   logic [BANKS_PER_SID-1:0] lock_round_mask;
+  logic [BANKS_PER_SID-1:0] lock_open_banks;
+  logic [BANKS_PER_SID-1:0] lock_ready_banks;
   logic lock_sid_urgent;
   logic [NUM_SIDS-1:0] sid_urgent_pb;
   logic [SID_INDEX_BITS-1:0] urgent_sid;
   logic [BANKS_PER_SID-1:0] urgent_idle_banks;
   logic [BANKS_PER_SID-1:0] urgent_closed_banks;
   logic [BANKS_PER_SID-1:0] urgent_remaining_banks;
-  logic [BA_BITS-1:0] urgent_ba;
+  logic [BANKS_PER_SID-1:0] urgent_banks;
+  logic [BA_BITS-1:0] lock_ba;
 
   assign sid_urgent_pb = sid_urgent & ~sid_window_full;
-  assign lock_sid = SID_INDEX_BITS'(BANK_BITS'(refpb_lock_q.bank) >> BA_BITS);
-  assign lock_ba = refpb_lock_q.bank[BA_BITS-1:0];
-  assign lock_round_mask = sid_banks(sid_round_mask, lock_sid);
-  assign lock_sid_urgent = sid_flag(sid_urgent_pb, lock_sid);
-  assign refpb_lock_live = refpb_lock_q.valid && per_bank && lock_sid_urgent &&
-      !lock_round_mask[lock_ba];
+  assign lock_round_mask = sid_banks(sid_round_mask, refpb_lock_q.sid);
+  assign lock_open_banks = sid_banks(open_banks, refpb_lock_q.sid);
+  assign lock_sid_urgent = sid_flag(sid_urgent_pb, refpb_lock_q.sid);
+  assign refpb_lock_live = (per_bank && lock_sid_urgent) ? refpb_lock_q.banks & ~lock_round_mask :
+      '0;
+  assign lock_ready_banks = refpb_lock_live & ~lock_open_banks;
+  assign lock_ba = first_ba(lock_ready_banks);
 
   always_comb begin
     urgent_sid = '0;
@@ -248,16 +275,17 @@ module chw_refresh_pc
 
   // Idle banks first, then closed ones, then any bank still due
   always_comb begin
-    if (urgent_idle_banks != '0) urgent_ba = first_ba(urgent_idle_banks);
-    else if (urgent_closed_banks != '0) urgent_ba = first_ba(urgent_closed_banks);
-    else urgent_ba = first_ba(urgent_remaining_banks);
+    if (urgent_idle_banks != '0) urgent_banks = lowest_banks(urgent_idle_banks);
+    else if (urgent_closed_banks != '0) urgent_banks = lowest_banks(urgent_closed_banks);
+    else urgent_banks = lowest_banks(urgent_remaining_banks);
   end
 
   always_comb begin
     refpb_lock_next = refpb_lock_q;
-    if (!refpb_lock_live) begin
-      refpb_lock_next.valid = per_bank && (sid_urgent_pb != '0);
-      refpb_lock_next.bank  = bank_index_t'({urgent_sid, urgent_ba});
+    refpb_lock_next.banks = refpb_lock_live;
+    if (refpb_lock_live == '0) begin
+      refpb_lock_next.sid   = urgent_sid;
+      refpb_lock_next.banks = (per_bank && (sid_urgent_pb != '0)) ? urgent_banks : '0;
     end
   end
 
@@ -313,8 +341,8 @@ module chw_refresh_pc
       if (hold_all && all_closed) begin
         cand_next   = make_cand(ROW_REFAB, '0);
         urgent_next = 1'b1;
-      end else if (refpb_lock_live && !open_banks[refpb_lock_q.bank] && round_ok) begin
-        cand_next   = make_cand(ROW_REFPB, refpb_lock_q.bank);
+      end else if (lock_ready_banks != '0 && round_ok) begin
+        cand_next   = make_cand(ROW_REFPB, bank_index_t'({refpb_lock_q.sid, lock_ba}));
         urgent_next = 1'b1;
       end else if (rfm_lock_live && !open_banks[rfm_lock_q.bank] && round_ok) begin
         cand_next   = make_cand(ROW_RFMPB, rfm_lock_q.bank);
@@ -340,7 +368,10 @@ module chw_refresh_pc
     hold_next = '0;
     if (refresh_enable && !self_refresh && !recfg_hold) begin
       if (hold_all) hold_next = '1;
-      if (refpb_lock_next.valid) hold_next[refpb_lock_next.bank] = 1'b1;
+      for (int ba = 0; ba < BANKS_PER_SID; ba++) begin
+        if (refpb_lock_next.banks[ba])
+          hold_next[bank_index_t'({refpb_lock_next.sid, BA_BITS'(ba)})] = 1'b1;
+      end
       if (rfm_lock_next.valid) hold_next[rfm_lock_next.bank] = 1'b1;
     end
   end
