@@ -86,7 +86,7 @@ Review of the plan
      - The plan claimed two ACT per cycle per channel; the falling edge after an ACT carries only RNOP or PRE, so 1.5 per cycle is the sustained figure.
      - medium
      - Figure corrected; no target needs more.
-     - ``top_perf_random_*``, which fails: random reads reach about 44% of the bound (README, known issues)
+     - ``top_perf_random_*``, ``top_perf_random_s2_*``; see the scheduling rows below for the figures
    * - R14
      - With an adder in series after placement the grant loop is about 2.3 ns.
      - medium
@@ -158,3 +158,57 @@ Ordering model
      - high
      - A write entry is picked no earlier than the cycle its write-buffer row is written; the bypass serves reads only.
      - ``ordering_pipeline.m``
+
+Scheduling on bank readiness
+----------------------------
+
+The queue first chose its row command and admitted requests to the issue window
+without the bank timers, and random reads reached 44% of the activate-limited
+bound. The change to readiness-driven scheduling was reviewed with the same
+method. The rows give the cases found then and while the change was tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - An ACT to a bank in tRP, or a conflict PRE inside tRAS, is the PC's only row candidate and is kept until granted, so ACTs to ready banks wait and the row bus idles 75% of the cycles under random reads.
+     - high
+     - The bank timer registers per-bank ACT, PRE, RD and WR readiness and the PC's tRRD, tFAW and tRFC state; the queue offers only commands that will be legal in G and chooses again every cycle.
+     - ``top_perf_random_*``, ``top_perf_random_s2_*``; ``a_pre_was_ready``, ``a_act_was_ready``
+   * - D2
+     - A request enters the four-slot window at its bank's ACT and holds a slot through tRCD, so the window is full of requests that cannot issue.
+     - high
+     - A request is picked only when its bank's column command will be legal by the time its burst is offered.
+     - ``a_read_pick_ready``, ``a_write_pick_ready``; ``top_perf_random_*``
+   * - D3
+     - A request's copy of its bank's readiness is one cycle older than the bank timer's; a bank precharged in that cycle still reads ACT-ready.
+     - high
+     - Requests of a bank that the broadcast shows changing sit out that cycle; every readiness bit is cleared in the cycle a grant changes its bank.
+     - ``a_act_ready_holds``, ``a_pre_ready_holds``, ``a_rd_ready_holds``, ``a_wr_ready_holds``; every top-level test
+   * - D4
+     - The auto-precharge decision counts the request being issued as a hit of its own row, because the hit summary is a cycle old and the request is now granted in the cycle after its pick. Most rows then close by PRE, two row commands per line.
+     - medium
+     - The decision uses the summary of the current cycle. Under load a row that no queued request hits is closed by auto-precharge.
+     - ``top_perf_random_*`` (PRE per cycle in the log)
+   * - D5
+     - An aged read and an aged write to two rows of one bank: each ACT is followed by the other's aged PRE before its request passes tRCD, and the two close each other's rows forever.
+     - high
+     - A bank opened for a queued request keeps its row until the first column command; the aged request's PRE and column stop wait for it.
+     - ``top_random_small``
+   * - D6
+     - Large build, random reads over four SIDs: the two candidate registers hold lines of two SIDs most of the time, so bursts go 4 CK apart (tCCDR, tCCDL), the window stays full and reads reach 88% of the bound. Under load every request is aged, so the bank-group preference of the pick never applied.
+     - medium
+     - The pick prefers, also among aged requests, the SID being issued and a free bank group; a register beside a busy one loads only a partner of the same SID in another bank group.
+     - ``top_perf_random_large``, ``top_perf_random_s2_large``
+   * - D7
+     - Urgent REFpb holds one bank at a time, so each bank's drain, PRE and tRP run one after another.
+     - low
+     - Up to four due banks of the SID are held together and the first to close is refreshed.
+     - ``refresh_*``, ``top_refresh_*``
+

@@ -133,31 +133,75 @@ Command pipeline
 ----------------
 
 A command passes three stages. In P the queue picks one column request into
-its issue window and one row request, from bank readiness registered in the
-previous cycle. In G the slot packer chooses, per PC, among the sources by
-priority, finds each candidate's earliest legal half-slot from the bank timers,
-places both PCs' commands and grants. Candidates are registered outputs of the
-sources and grants are combinational, so a source sees its grant in the same
-cycle. In E the commands are encoded into the output register. The grant
-broadcast (``pc_grants_t``) is visible in E and the command is on the frame in
-the cycle after E.
+its issue window and chooses one row command, both from bank readiness that
+the bank timer registered in the previous cycle. In G the slot packer chooses,
+per PC, among the sources by priority, finds each candidate's earliest legal
+half-slot from the bank timers, places both PCs' commands and grants.
+Candidates are registered outputs of the sources and grants are combinational,
+so a source sees its grant in the same cycle. In E the commands are encoded
+into the output register. The grant broadcast (``pc_grants_t``) is visible in E
+and the command is on the frame in the cycle after E.
+
+The queue offers only commands that will be legal when they reach G. Each
+request keeps a copy of its bank's readiness for its next command (RD or WR on
+an open bank, ACT on a closed one), taken one cycle before the pick. A grant of
+the previous cycle that changed the bank is seen in the broadcast, and the
+bank's requests sit out that cycle. A request therefore enters the issue window
+only once tRCD lets its first burst go, and an ACT is offered only to a bank
+whose tRP, tRC and auto-precharge timers have run out and only while tRRD,
+tFAW and tRFC allow an ACT on the PC. A row command that was offered but not
+granted stays while it is still ready and nothing of a higher class came up;
+otherwise the row command is chosen afresh every cycle. Without readiness a
+single ACT or PRE waiting out a timer used to block the PC's only row candidate,
+and requests waiting for tRCD filled the window.
 
 The pick is FR-FCFS: requests past the age cap, then row hits, then the oldest,
-by an age matrix. Among row hits a bank group without a request in the window
-is preferred. Writes start when the write queue reaches its high watermark or
-no read is eligible, and stop at the low watermark. The window holds four
-requests and offers up to two bursts per cycle, so the two bursts of a line can
-be interleaved with other bank groups.
+by an age matrix. Among row hits, and also among aged ones, a request is
+preferred whose bank group has no request in the window and whose SID is that
+of the request being issued. A request that has waited 255 cycles, the most the
+age counter holds, goes first regardless. Writes start when the write queue
+reaches its high watermark or no read is eligible, and stop at the low
+watermark.
+
+The window holds four requests and offers up to two bursts per cycle from two
+candidate registers, so the two bursts of a line can be interleaved with
+another line. Two bursts of one PC can go 2 CK apart only if they are in one SID
+and in two bank groups, because tCCDL is 4 CK and tCCDR is 3 CK. A register that
+frees up beside a busy one therefore loads only such a partner and otherwise
+stays empty, which costs nothing, since any other request would wait as long.
+In the large build random reads spread over four SIDs, and without this rule
+most pairs were in two SIDs and the window was full of bursts 4 CK apart.
+
+The row command is chosen by class, highest first: PRE of a bank that refresh
+holds, PRE for an aged request of another row, ACT for an aged request, ACT for
+the oldest request, PRE on a known conflict, and PRE after the idle time. Among
+several banks of one PRE class the search starts after the bank that was
+precharged last, so the banks are served in rotation.
 
 The page policy is open page. A row is closed when a queued request needs
 another row of that bank and none hits the open one, when refresh or
 maintenance needs the bank, or after a programmable idle time. Auto-precharge
-goes on a request's last burst only on such a known conflict. No precharge is
-sent to a bank with a request in the window or picked in this cycle, and no
-request is picked for a bank whose precharge was granted in this or the
-previous cycle. New column picks to a bank stop as soon as urgent refresh needs
-it or an aged request needs another row there, so a stream of row hits cannot
-hold off either.
+goes on a request's last burst on such a known conflict, and also whenever the
+queues hold at least a quarter of their depth and no queued request hits the
+row. The second rule exists because random reads need one ACT per line, and a
+separate PRE for every line would take a second row command of the PC in most
+cycles. We considered placing a PRE beside the same PC's ACT in one cycle
+instead, but that needs a second row candidate per PC and a second placement
+in G, while auto-precharge costs nothing on the row bus. With a light queue the
+row stays open, so the idle page-hit latency is unchanged. The hit summary used
+for this decision is that of the current cycle, because a request picked in
+the previous cycle is usually granted in this one and must not count as a hit
+of its own row.
+
+No precharge is sent to a bank with a request in the window or picked in this
+cycle, and no request is picked for a bank whose precharge was granted in this
+or the previous cycle. New column picks to a bank stop as soon as urgent
+refresh needs it or an aged request needs another row there, so a stream of row
+hits cannot hold off either. A bank opened for a queued request is protected
+from the aged request's PRE until its first column command, because the opening
+request now waits in the queue through tRCD. Without the protection an aged
+read and an aged write to two rows of one bank closed each other's rows
+forever (``top_random_small`` found it).
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
 one BL8 burst per PC every 2 CK. Row half-slots are shared: each PC places at
@@ -178,7 +222,53 @@ timers that span the channel (tRREFD across PCs, tMRD, tMOD, tRDMRS, tXP, tXS)
 and checks two candidates placed in one cycle against each other. The G stage
 is the critical loop: each candidate's timers are read out ahead and corrected
 for the previous cycle's grants, and the values a grant would set are summed
-ahead for every half-slot, so G only compares, places and selects.
+ahead for every half-slot, so G only compares, places and selects. Timers that
+keep the larger of their own and a granted value (the bank-group and PC column
+timers) compare against every value a grant could write before the grant
+arrives.
+
+Each cycle the bank timer registers the readiness bits of ``timer_ready_t`` for
+its queue. A bit compares a timer of this cycle with a fixed horizon in halves,
+and a bank bit is cleared when a grant of this cycle changes that bank. The
+horizon is the distance from the timer value to the latest half at which the
+command could be placed in G.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+     - G stage, cycles after the timer value
+     - Horizon (halves)
+   * - ``act[b]``
+     - tRC, tRP, tRFCpb and auto-precharge of bank b run out
+     - 3 (through the request's copy)
+     - 24
+   * - ``pre[b]``
+     - tRAS, tRTP and tWR of bank b run out
+     - 2
+     - 17
+   * - ``rd[b]``, ``wr[b]``
+     - tRCDRD or tRCDWR of bank b runs out
+     - 3 (through the request's copy)
+     - 22
+   * - ``pc_act``
+     - tRRD, the fourth-last ACT plus tFAW, and tRFC run out
+     - 2
+     - 18
+   * - ``pc_act_next``
+     - as ``pc_act``, with one more ACT granted in the cycle that reads it
+     - 2
+     - 18
+
+For example, a PRE bit computed in cycle c from a tRAS timer at half 17 is
+read in cycle c+1, and its PRE can go at half 5 of cycle c+2. An ACT is counted
+at its second rising edge, so its horizon has two halves more than the latest
+starting half.
+
+The bank timer's checker asserts that every bit set and not cleared by a later
+grant is met in the cycle it promises, and the queue's checker asserts that
+every row candidate and every pick followed the bits.
 
 Data path
 ---------
@@ -209,7 +299,10 @@ nothing. A debt kept per PC would let opportunistic REFpb to idle SIDs pay for a
 busy SID that is never refreshed. The debt of a SID never exceeds 8, and at most
 9 REFab-equivalents issue in any rolling tREFI. Below the urgency threshold
 refresh is opportunistic and prefers idle banks; above it, the banks it needs
-are held from new picks and precharged. The REFab/REFpb mode may change at any
+are held from new picks and precharged. An urgent REFpb round holds up to four
+due banks of the SID at once, idle ones first, and refreshes whichever of them
+closes first, so their precharges and tRP overlap. Holding every due bank would
+stop all traffic to the SID, which is the whole PC in the small build. The REFab/REFpb mode may change at any
 command boundary and the debt carries over. A completed round waits tRFCpb
 before the next REFpb or RFM.
 

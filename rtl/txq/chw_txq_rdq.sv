@@ -73,6 +73,7 @@ module chw_txq_rdq
   logic [QUEUE_DEPTH-1:0] col_stop_q;
   logic [QUEUE_DEPTH-1:0] act_stop_q;
   logic [QUEUE_DEPTH-1:0] ready_q;  // bank ready for this entry's next command
+  logic [QUEUE_DEPTH-1:0] group_free_q;  // preferred by the window, a cycle late
   logic [QUEUE_DEPTH-1:0][BG_BITS-1:0] group_q;
   logic [COUNT_BITS-1:0] count_q;
 
@@ -80,6 +81,7 @@ module chw_txq_rdq
   logic insert_act_stop;
   logic insert_bank_ready;
   logic [BG_BITS-1:0] insert_group;
+  logic insert_group_free;
   logic [INDEX_BITS-1:0] free_index;
   logic free_found;
   logic [QUEUE_DEPTH-1:0] free;
@@ -122,6 +124,8 @@ module chw_txq_rdq
     insert_act_stop = act_stop[insert_line.bank];
     insert_bank_ready = bank_ready[insert_line.bank];
     insert_group = bank_group(insert_line.bank[BA_BITS-1:0], bg_sel);
+    insert_group_free = !group_busy[insert_group] &&
+        (insert_line.bank[BANK_BITS-1:BA_BITS] == stream_sid);
   end
 
   // Eligibility from registered state. A request is offered only when its
@@ -130,10 +134,7 @@ module chw_txq_rdq
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       ready[i] = valid_q[i] && !wait_valid_q[i] && pick_enable && (!write_mode || aged_q[i]) &&
           ready_q[i] && !bank_touched(line_q[i].bank, bank_events);
-      // A free bank group in the SID of the last pick, so that the window
-      // holds bursts that can follow each other without tCCDR
-      group_free[i] = !group_busy[group_q[i]] &&
-          (line_q[i].bank[BANK_BITS-1:BA_BITS] == stream_sid);
+      group_free[i] = group_free_q[i];
       col_eligible[i] = ready[i] && page_q[i].hit && !col_stop_q[i] &&
           !bank_in(line_q[i].bank, closing);
       act_eligible[i] = ready[i] && !page_q[i].open && !act_stop_q[i] &&
@@ -235,8 +236,14 @@ module chw_txq_rdq
         col_stop_q[i] <= 1'b0;
         act_stop_q[i] <= 1'b0;
         ready_q[i] <= 1'b0;
+        group_free_q[i] <= 1'b0;
         group_q[i] <= '0;
       end else begin
+        // A free bank group in the SID being issued, so that the window gets
+        // bursts that can follow each other without tCCDR. It is only a
+        // preference, so it may be a cycle old.
+        group_free_q[i] <= free[i] ? insert_group_free :
+            !group_busy[group_q[i]] && (line_q[i].bank[BANK_BITS-1:BA_BITS] == stream_sid);
         col_stop_q[i] <= free[i] ? insert_col_stop : col_stop[line_q[i].bank];
         act_stop_q[i] <= free[i] ? insert_act_stop : act_stop[line_q[i].bank];
         ready_q[i] <= free[i] ? insert_bank_ready : bank_ready[line_q[i].bank];

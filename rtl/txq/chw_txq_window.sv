@@ -71,16 +71,10 @@ module chw_txq_window
   col_cand_t [CAND_PORTS-1:0] load_cand;
   logic [CAND_PORTS-1:0] load_pick;
 
-  logic [3:0][WINDOW_DEPTH-1:0] age_request;
-  logic [3:0][WINDOW_DEPTH-1:0] age_grant;
   logic [WINDOW_DEPTH-1:0] oldest;
   logic [WINDOW_DEPTH-1:0] second;
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] preferred;
-  logic [WINDOW_DEPTH-1:0] second_request;
-  logic [BG_BITS-1:0] oldest_group;
-  logic [MAX_SID_BITS-1:0] oldest_sid;
   logic [MAX_SID_BITS-1:0] last_sid_q;
-  logic [WINDOW_DEPTH-1:0] second_other_group;
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] cand_other_group;
 
   // Candidate for one burst of a request
@@ -131,38 +125,36 @@ module chw_txq_window
 
   assign pick_ready = !(&slot_valid_q);
 
-  // Waiting slot choices: oldest, second oldest in another bank group if
-  // possible, and for each register the oldest in a group the other register
-  // is not serving
+  // Waiting slot choices: oldest, second oldest in the same SID and another
+  // bank group if possible, and for each register the oldest that can follow
+  // the other register's request. The second choice is made for every slot
+  // that could be the oldest and then selected, so it does not wait for the
+  // first arbiter.
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] second_if;
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] second_if_grant;
+  logic [  CAND_PORTS-1:0][WINDOW_DEPTH-1:0] preferred_request;
+
   always_comb begin
-    oldest_group = '0;
-    oldest_sid   = '0;
-    for (int s = 0; s < WINDOW_DEPTH; s++) begin
-      if (oldest[s]) begin
-        oldest_group = oldest_group | slot_group_q[s];
-        oldest_sid   = oldest_sid | slot_sid[s];
+    for (int h = 0; h < WINDOW_DEPTH; h++) begin
+      logic [WINDOW_DEPTH-1:0] others;
+      logic [WINDOW_DEPTH-1:0] partners;
+      for (int s = 0; s < WINDOW_DEPTH; s++) begin
+        others[s] = waiting[s] && (s != h);
+        partners[s] = (slot_sid[s] == slot_sid[h]) &&
+            (!bg_aware || slot_group_q[s] != slot_group_q[h]);
       end
+      second_if[h] = (|(others & partners)) ? (others & partners) : others;
     end
-    for (int s = 0; s < WINDOW_DEPTH; s++) begin
-      second_other_group[s] = (slot_sid[s] == oldest_sid) &&
-          (!bg_aware || slot_group_q[s] != oldest_group);
-      for (int k = 0; k < CAND_PORTS; k++) begin
+    for (int k = 0; k < CAND_PORTS; k++) begin
+      for (int s = 0; s < WINDOW_DEPTH; s++) begin
         cand_other_group[k][s] = !cand_q[1-k].valid ||
             ((slot_sid[s] == cand_sid[1-k]) && (!bg_aware || slot_group_q[s] != cand_group[1-k]));
       end
-    end
-    second_request = waiting & ~oldest;
-    if (|(second_request & second_other_group))
-      second_request = second_request & second_other_group;
-    age_request[0] = waiting;
-    age_request[1] = second_request;
-    for (int k = 0; k < CAND_PORTS; k++) begin
-      if (|(waiting & cand_other_group[k])) age_request[2+k] = waiting & cand_other_group[k];
-      else age_request[2+k] = waiting;
+      if (|(waiting & cand_other_group[k])) preferred_request[k] = waiting & cand_other_group[k];
+      else preferred_request[k] = waiting;
     end
   end
 
-  // The second choice depends on the first, so it has an age matrix of its own
   chw_age_matrix #(
       .DEPTH(WINDOW_DEPTH),
       .PORTS(1)
@@ -171,28 +163,43 @@ module chw_txq_window
       .rst_n       (rst_n),
       .insert_valid(pick_fire),
       .insert_index(free_slot),
-      .request     (age_request[0]),
+      .request     (waiting),
       .rank        ('0),
-      .grant       (age_grant[0])
+      .grant       (oldest)
   );
 
   chw_age_matrix #(
       .DEPTH(WINDOW_DEPTH),
-      .PORTS(3)
-  ) u_age_rest (
+      .PORTS(WINDOW_DEPTH)
+  ) u_age_second (
       .clk         (clk),
       .rst_n       (rst_n),
       .insert_valid(pick_fire),
       .insert_index(free_slot),
-      .request     (age_request[3:1]),
+      .request     (second_if),
       .rank        ('0),
-      .grant       (age_grant[3:1])
+      .grant       (second_if_grant)
   );
 
-  assign oldest = age_grant[0];
-  assign second = age_grant[1];
-  assign preferred[0] = age_grant[2];
-  assign preferred[1] = age_grant[3];
+  chw_age_matrix #(
+      .DEPTH(WINDOW_DEPTH),
+      .PORTS(CAND_PORTS)
+  ) u_age_preferred (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .insert_valid(pick_fire),
+      .insert_index(free_slot),
+      .request     (preferred_request),
+      .rank        ('0),
+      .grant       (preferred)
+  );
+
+  always_comb begin
+    second = '0;
+    for (int h = 0; h < WINDOW_DEPTH; h++) begin
+      if (oldest[h]) second = second | second_if_grant[h];
+    end
+  end
 
   // Per-slot view for loading a candidate
   always_comb begin

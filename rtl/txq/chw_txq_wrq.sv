@@ -100,6 +100,7 @@ module chw_txq_wrq
   logic [QUEUE_DEPTH-1:0] col_stop_q;
   logic [QUEUE_DEPTH-1:0] act_stop_q;
   logic [QUEUE_DEPTH-1:0] ready_q;  // bank ready for this entry's next command
+  logic [QUEUE_DEPTH-1:0] group_free_q;  // preferred by the window, a cycle late
   logic [QUEUE_DEPTH-1:0][BG_BITS-1:0] group_q;
   logic [COUNT_BITS-1:0] count_q;
 
@@ -148,6 +149,7 @@ module chw_txq_wrq
   logic insert_act_stop;
   logic insert_bank_ready;
   logic [BG_BITS-1:0] insert_group;
+  logic insert_group_free;
   logic [QUEUE_DEPTH-1:0] col_eligible;
   logic [QUEUE_DEPTH-1:0] act_eligible;
   logic [QUEUE_DEPTH-1:0] group_free;
@@ -199,6 +201,8 @@ module chw_txq_wrq
     insert_act_stop = act_stop[insert_line.bank];
     insert_bank_ready = bank_ready[insert_line.bank];
     insert_group = bank_group(insert_line.bank[BA_BITS-1:0], bg_sel);
+    insert_group_free = !group_busy[insert_group] &&
+        (insert_line.bank[BANK_BITS-1:BA_BITS] == stream_sid);
   end
 
   // Column and ACT pick, only for requests whose bank will be ready
@@ -209,10 +213,7 @@ module chw_txq_wrq
       mode_ok = write_mode || promoted_q[i] || aged_q[i];
       request = pick_enable && (fill_ready[i] || (write_ready[i] && mode_ok)) && ready_q[i] &&
           !bank_touched(line_q[i].bank, bank_events);
-      // A free bank group in the SID of the last pick, so that the window
-      // holds bursts that can follow each other without tCCDR
-      group_free[i] = !group_busy[group_q[i]] &&
-          (line_q[i].bank[BANK_BITS-1:BA_BITS] == stream_sid);
+      group_free[i] = group_free_q[i];
       col_eligible[i] = request && page_q[i].hit && !col_stop_q[i] &&
           !bank_in(line_q[i].bank, closing);
       act_eligible[i] = request && !page_q[i].open && !act_stop_q[i] &&
@@ -307,7 +308,7 @@ module chw_txq_wrq
       if (write_match[i]) match_index = match_index | qidx_t'(i);
       if (read_match[i]) read_wait_index = read_wait_index | qidx_t'(i);
     end
-    pick_closes_match = col_take && (col_req.kind == KIND_WRITE) && (col_req.index == match_index);
+    pick_closes_match = |(taken & write_match & ~fill_ready);
     fill_closes_match = fill_valid && fill_fails && (fill_row == match_index);
     merge = |(write_match & merge_open) && !fill_closes_match && !pick_closes_match;
     insert_wait_valid = |write_match && !merge;
@@ -411,8 +412,14 @@ module chw_txq_wrq
         col_stop_q[i] <= 1'b0;
         act_stop_q[i] <= 1'b0;
         ready_q[i] <= 1'b0;
+        group_free_q[i] <= 1'b0;
         group_q[i] <= '0;
       end else begin
+        // A free bank group in the SID being issued, so that the window gets
+        // bursts that can follow each other without tCCDR. It is only a
+        // preference, so it may be a cycle old.
+        group_free_q[i] <= free[i] ? insert_group_free :
+            !group_busy[group_q[i]] && (line_q[i].bank[BANK_BITS-1:BA_BITS] == stream_sid);
         col_stop_q[i] <= free[i] ? insert_col_stop : col_stop[line_q[i].bank];
         act_stop_q[i] <= free[i] ? insert_act_stop : act_stop[line_q[i].bank];
         ready_q[i] <= free[i] ? insert_bank_ready : bank_ready[line_q[i].bank];

@@ -49,6 +49,67 @@ task automatic test_latency();
             "page-hit latency %0d cycles at RL %0d, limit %0d", worst, rl, latency_limit(rl)));
 endtask
 
+// Row-bus monitor of channel 0: the queue's row candidate per PC, whether
+// it was granted, and the queue and window occupancy, counted while
+// row_monitor_on is set. These figures explain a result; they check nothing.
+bit row_monitor_on;
+longint row_monitor_cycles;
+longint row_offered[2];
+longint row_granted[2];
+longint read_queue_sum[2];
+longint window_sum[2];
+
+for (genvar pc = 0; pc < 2; pc++) begin : g_row_monitor
+  always @(posedge clk) begin
+    if (row_monitor_on) begin
+      if (pc == 0) row_monitor_cycles++;
+      if (u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.txq_pack_row_cand.valid) row_offered[pc]++;
+      if (u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.pack_txq_row_grant) row_granted[pc]++;
+      read_queue_sum[pc] += u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.u_rdq.count;
+      window_sum[pc] += $countones(u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.u_window.slot_valid_q);
+    end
+  end
+end
+
+// Row-bus demand of channel 0 over the log from "from_index" on
+function automatic void row_bus_report(int from_index);
+  longint acts[2];
+  longint pres[2];
+  longint reads[2];
+  longint auto_pre[2];
+  longint cycles;
+  cycles = (row_monitor_cycles > 0) ? row_monitor_cycles : 1;
+  for (int pc = 0; pc < 2; pc++) begin
+    acts[pc] = 0;
+    pres[pc] = 0;
+    reads[pc] = 0;
+    auto_pre[pc] = 0;
+  end
+  for (int k = from_index; k < decoders[0].log.size(); k++) begin
+    int pc;
+    pc = decoders[0].log[k].pc;
+    case (decoders[0].log[k].kind)
+      DEC_ACT: acts[pc]++;
+      DEC_PREPB: pres[pc]++;
+      DEC_RD: begin
+        reads[pc]++;
+        if (decoders[0].log[k].auto_pre) auto_pre[pc]++;
+      end
+      default: ;
+    endcase
+  end
+  for (int pc = 0; pc < 2; pc++) begin
+    $display("tb_hbmc: row bus, PC %0d: %0.3f ACT and %0.3f PRE per cycle, %0.1f%% of RD with auto-precharge",
+             pc, real'(acts[pc]) / cycles, real'(pres[pc]) / cycles,
+             100.0 * auto_pre[pc] / ((reads[pc] > 0) ? reads[pc] : 1));
+    $display("tb_hbmc: row bus, PC %0d: candidate offered %0.1f%%, granted %0.1f%%, waiting %0.1f%% of cycles",
+             pc, 100.0 * row_offered[pc] / cycles, 100.0 * row_granted[pc] / cycles,
+             100.0 * (row_offered[pc] - row_granted[pc]) / cycles);
+    $display("tb_hbmc: row bus, PC %0d: %0.1f reads queued and %0.2f requests in the window on average",
+             pc, real'(read_queue_sum[pc]) / cycles, real'(window_sum[pc]) / cycles);
+  end
+endfunction
+
 // Keeps every port's read queue full with 64 B reads from a generator
 task automatic measure_reads(bit sequential, int warmup, int window, output real lines_per_ck[],
                              output real bus_use[]);
@@ -56,6 +117,7 @@ task automatic measure_reads(bit sequential, int warmup, int window, output real
   int start_beats[NUM_PORTS];
   longint capacity;
   int lines;
+  int log_start;
   capacity = longint'(1) << (23 + SID_BITS);
   lines = (warmup + window) + 2000;
   lines_per_ck = new[NUM_PORTS];
@@ -73,7 +135,11 @@ task automatic measure_reads(bit sequential, int warmup, int window, output real
     start_ui[p] = read_ui_count[p];
     start_beats[p] = masters[p].beats_read;
   end
+  log_start = decoders[0].log.size();
+  row_monitor_on = 1;
   repeat (window) @(posedge clk);
+  row_monitor_on = 0;
+  row_bus_report(log_start);
   foreach (masters[p]) begin
     lines_per_ck[p] = real'(masters[p].beats_read - start_beats[p]) / real'(CK_PER_CYCLE * window);
     bus_use[p] = real'(read_ui_count[p] - start_ui[p]) / real'(UI_PER_CYCLE * window);
