@@ -86,7 +86,7 @@ Review of the plan
      - The plan claimed two ACT per cycle per channel; the falling edge after an ACT carries only RNOP or PRE, so 1.5 per cycle is the sustained figure.
      - medium
      - Figure corrected; no target needs more.
-     - ``top_perf_random_*``, ``top_perf_random_s2_*``; see the scheduling rows below for the figures
+     - ``top_perf_random_*``, ``top_perf_random_s2_*``: 90.6% to 94.6% of the bound in both builds (specification, command pipeline)
    * - R14
      - With an adder in series after placement the grant loop is about 2.3 ns.
      - medium

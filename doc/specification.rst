@@ -203,6 +203,60 @@ request now waits in the queue through tRCD. Without the protection an aged
 read and an aged write to two rows of one bank closed each other's rows
 forever (``top_random_small`` found it).
 
+The scheduling figures below come from ``make test TESTS=<test>``; each
+test prints its figure in its log. The random-read runs also print a row-bus
+monitor of channel 0, which shows about 0.44 (small) and 0.45 (large) ACT per
+cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Build
+     - Measured
+     - Requirement
+   * - ``top_perf_random_small``
+     - 1
+     - small
+     - 91.8% and 93.1% of the activate bound (0.16 lines per CK per PC)
+     - at least 90%
+   * - ``top_perf_random_s2_small``
+     - 2
+     - small
+     - 92.7% and 90.6%
+     - at least 90%
+   * - ``top_perf_random_large``
+     - 1
+     - large
+     - 93.3% to 94.6% over the eight ports
+     - at least 90%
+   * - ``top_perf_random_s2_large``
+     - 2
+     - large
+     - 93.3% to 94.0%
+     - at least 90%
+   * - ``top_perf_sequential_small``
+     - 1
+     - small
+     - 94.5% and 94.8% of peak data-bus use, REFpb on
+     - at least 90%
+   * - ``top_perf_sequential_large``
+     - 1
+     - large
+     - 96.8% to 97.0%
+     - at least 90%
+   * - ``top_latency_rl16_small``, ``top_latency_rl16_large``
+     - 1
+     - both
+     - 17 cycles at RL 16
+     - at most ceil(RL/3)+12 = 18
+   * - ``top_mrs_saturated_small``, ``top_mrs_saturated_large``
+     - 1
+     - both
+     - 17 (small) and 25 (large) cycles of command-bus stall, nothing lost
+     - at most 60 cycles
+
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
 one BL8 burst per PC every 2 CK. Row half-slots are shared: each PC places at
 most one row command per cycle, an ACT takes three half-slots and may spill into
