@@ -91,7 +91,7 @@ Review of the plan
      - With an adder in series after placement the grant loop is about 2.3 ns.
      - medium
      - The values a grant would set are summed ahead for every half-slot.
-     - ``make synth``: the small build misses 480 MHz by 109 ps by the layout estimate, on a read data path. Before buffering, the column grant into the bank timers (-326 ps, mostly fan-out) and the queue's row pick (-95 ps) still fail; the refresh candidate into the bank timers passed in the same run (README, known issues)
+     - ``make synth``: the small build misses 480 MHz by 109 ps by the layout estimate, on a read data path. Before buffering, the column grant into the bank timers (-326 ps, mostly fan-out) and the queue's row pick (-95 ps) still fail (README, known issues)
    * - R15
      - An MRS-only change with four same-group writes just before the quiesce reaches the first ACT in about 47 cycles and the first RD in about 54, close to the 60-cycle limit.
      - medium
