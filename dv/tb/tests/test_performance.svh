@@ -60,6 +60,41 @@ task automatic test_latency();
             "page-hit latency %0d cycles at RL %0d, limit %0d", worst, rl, latency_limit(rl)));
 endtask
 
+// Queue probe of channel 0: the row candidate per PC, whether it was
+// granted, and the queue and window occupancy, counted while row_monitor_on
+// is set. These figures explain a result; they check nothing.
+bit row_monitor_on;
+longint row_monitor_cycles;
+longint row_offered[2];
+longint row_granted[2];
+longint read_queue_sum[2];
+longint window_sum[2];
+
+for (genvar pc = 0; pc < 2; pc++) begin : g_row_monitor
+  always @(posedge clk) begin
+    if (row_monitor_on) begin
+      if (pc == 0) row_monitor_cycles++;
+      if (u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.txq_pack_row_cand.valid) row_offered[pc]++;
+      if (u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.pack_txq_row_grant) row_granted[pc]++;
+      read_queue_sum[pc] += u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.u_rdq.count;
+      window_sum[pc] += $countones(u_dut.g_channel[0].u_channel.g_pc[pc].u_txq.u_window.slot_valid_q);
+    end
+  end
+end
+
+// Row candidate and occupancy figures of channel 0's queues
+function automatic void row_candidate_report();
+  longint cycles;
+  cycles = (row_monitor_cycles > 0) ? row_monitor_cycles : 1;
+  for (int pc = 0; pc < 2; pc++) begin
+    $display("tb_hbmc: row bus, PC %0d: candidate offered %0.1f%%, granted %0.1f%%, waiting %0.1f%% of cycles",
+             pc, 100.0 * row_offered[pc] / cycles, 100.0 * row_granted[pc] / cycles,
+             100.0 * (row_offered[pc] - row_granted[pc]) / cycles);
+    $display("tb_hbmc: row bus, PC %0d: %0.1f reads queued and %0.2f requests in the window on average",
+             pc, real'(read_queue_sum[pc]) / cycles, real'(window_sum[pc]) / cycles);
+  end
+endfunction
+
 // Keeps every port's read queue full with 64 B reads from a generator
 task automatic measure_reads(bit sequential, int warmup, int window, output real lines_per_ck[],
                              output real bus_use[]);
@@ -86,8 +121,11 @@ task automatic measure_reads(bit sequential, int warmup, int window, output real
     start_beats[p] = masters[p].beats_read;
   end
   window_start = cycle;
+  row_monitor_on = 1;
   repeat (window) @(posedge clk);
+  row_monitor_on = 0;
   print_row_bus(sequential ? "sequential reads" : "random reads", window_start, cycle);
+  row_candidate_report();
   foreach (masters[p]) begin
     lines_per_ck[p] = real'(masters[p].beats_read - start_beats[p]) / real'(CK_PER_CYCLE * window);
     bus_use[p] = real'(read_ui_count[p] - start_ui[p]) / real'(UI_PER_CYCLE * window);
