@@ -10,6 +10,8 @@ enabled=$root/dv/mutants/enabled.txt
 work=${1:-$root/build/mutants}
 jobs=${2:-$(nproc)}
 mkdir -p "$work"
+# A list argument names files of the build folder as @BUILD@
+build_root=$(cd "$(dirname "$work")" && pwd)
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
 [ -f "$enabled" ] || { echo "missing $enabled"; exit 1; }
 
@@ -35,7 +37,7 @@ run_mutant() {
     case $word in
       seed=*) seed=${word#seed=} ;;
       xfail) ;;
-      *) args+=("$word") ;;
+      *) args+=("${word//@BUILD@/$build_root}") ;;
     esac
   done
   (cd "$tree" && timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
@@ -55,7 +57,7 @@ run_mutant() {
   rm -rf "$tree/rtl" "$tree/dv"
 }
 export -f run_mutant
-export root work
+export root work build_root
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind op old new test; do
   grep -qx "$unit" "$enabled" && printf '%s %s %s\n' "$id" "$unit" "$test"

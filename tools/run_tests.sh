@@ -9,6 +9,8 @@ jobs=${3:-$(nproc)}
 filter=${4:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$build"
+# A list argument names files of the build folder as @BUILD@
+build_root=$(dirname "$build")
 
 run_one() {
   local name=$1 flist=$2 top=$3
@@ -21,7 +23,7 @@ run_one() {
     case $word in
       seed=*) seed=${word#seed=} ;;
       xfail) expect_fail=1 ;;
-      *) args+=("$word") ;;
+      *) args+=("${word//@BUILD@/$build_root}") ;;
     esac
   done
   (cd "$root" && timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
@@ -37,7 +39,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build root
+export build root build_root
 
 cat $lists | grep -v '^\s*#' | grep -v '^\s*$' | awk -v filter="$filter" 'filter == "" || $1 ~ filter'  |
   xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
