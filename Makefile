@@ -59,7 +59,7 @@ $(MODEL_DIR)/%: dv/murphi/%.m
 	$(CC) -std=c11 -O2 -mcx16 -o $@ $@.c -lpthread
 
 # One-line faults of the units whose own tests pass
-mutants:
+mutants: header-table
 	tools/run_mutants.sh $(BUILD)/mutants $(SIM_JOBS)
 
 # Synthesis of each shipped build at the slow corner, and of single units
