@@ -1,4 +1,5 @@
 chw_fifo_checker.sv
+chw_skid_buffer_checker.sv
 chw_ram_1r1w_checker.sv
 chw_csr_checker.sv
 chw_csr_errlog_checker.sv
