@@ -1,16 +1,21 @@
 // Address map stage: line address to DRAM line, with DECERR detection.
 // Every DRAM line bit takes the line-address bit its select names, then each
 // bank bit is XORed with the parity of the row bits its mask picks. The result
-// is registered, so the stage is a wide mux and an XOR tree between flops.
+// is registered by default, so the stage is a wide mux and an XOR tree between
+// flops. Without OUT_REGISTER the stage is a wire and the caller times it.
 module chw_addr_map
   import chw_pkg::*;
   import chw_axi_pkg::*;
 #(
     parameter int SID_BITS = 2,
-    parameter int CTX_BITS = 1
+    parameter int CTX_BITS = 1,
+    parameter bit OUT_REGISTER = 1'b1
 ) (
+    // A wire stage leaves the clock and reset unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                      clk,
     input  logic                      rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  map_cfg_t                  cfg_map,
     input  logic                      in_valid,
     output logic                      in_ready,
@@ -32,12 +37,6 @@ module chw_addr_map
   dram_line_t mapped_line;
   logic capacity_miss;
   logic train_hit;
-  logic load;
-
-  logic valid_q;
-  dram_line_t line_q;
-  logic decerr_q;
-  logic [CTX_BITS-1:0] ctx_q;
 
   // Bit select
   assign line_padded = SEL_RANGE'(in_line);
@@ -68,25 +67,40 @@ module chw_addr_map
   assign train_hit = cfg_map.train_row_en && (selected_line.row == cfg_map.train_row);
 
   // Stage register
-  assign in_ready = !valid_q || out_ready;
-  assign load = in_valid && in_ready;
+  if (OUT_REGISTER) begin : g_register
+    logic valid_q;
+    dram_line_t line_q;
+    logic decerr_q;
+    logic [CTX_BITS-1:0] ctx_q;
+    logic load;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_q <= 1'b0;
-    else if (in_ready) valid_q <= in_valid;
-  end
+    assign in_ready = !valid_q || out_ready;
+    assign load = in_valid && in_ready;
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      line_q <= mapped_line;
-      decerr_q <= capacity_miss || train_hit;
-      ctx_q <= in_ctx;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) valid_q <= 1'b0;
+      else if (in_ready) valid_q <= in_valid;
     end
-  end
 
-  assign out_valid = valid_q;
-  assign out_line = line_q;
-  assign out_decerr = decerr_q;
-  assign out_ctx = ctx_q;
+    always_ff @(posedge clk) begin
+      if (load) begin
+        line_q <= mapped_line;
+        decerr_q <= capacity_miss || train_hit;
+        ctx_q <= in_ctx;
+      end
+    end
+
+    assign out_valid = valid_q;
+    assign out_line = line_q;
+    assign out_decerr = decerr_q;
+    assign out_ctx = ctx_q;
+
+  end else begin : g_wire
+    assign in_ready = out_ready;
+    assign out_valid = in_valid;
+    assign out_line = mapped_line;
+    assign out_decerr = capacity_miss || train_hit;
+    assign out_ctx = in_ctx;
+  end
 
 endmodule

@@ -1,7 +1,8 @@
-// Read side of the AXI port. Each AR beat takes a ROB row in AR order and is
-// inserted into the transaction queue as a mapped line one stage after the
-// split. Whole bursts leave on R in the order their first beat lands, in order
-// within an ID, and a line that R is waiting for bypasses the ROB RAM.
+// Read side of the AXI port. Each AR beat takes a ROB row in AR order as it is
+// mapped and inserted into the transaction queue, in the cycle it leaves the
+// split. Lines from the read data path are registered on arrival. Whole bursts
+// leave on R in the order their first beat lands, in order within an ID, and a
+// line that R is waiting for bypasses the ROB RAM into the R skid buffer.
 module chw_axi_rd
   import chw_pkg::*;
   import chw_axi_pkg::*;
@@ -43,17 +44,7 @@ module chw_axi_rd
   typedef logic [ROB_INDEX_BITS-1:0] rob_index_t;
   typedef logic [ROB_INDEX_BITS:0] rob_count_t;
 
-  typedef struct packed {
-    rob_index_t row;
-    logic first;
-    logic excl;
-    axi_id_t id;
-    logic [AXI_ADDR_BITS-1:0] excl_addr;
-    excl_size_t excl_size_log2;
-  } rd_ctx_t;
-
   localparam int AR_WIDTH = $bits(axi_ax_t);
-  localparam int CTX_BITS = $bits(rd_ctx_t);
   localparam int ROB_WIDTH = AXI_DATA_BITS + 1;
 
   // AR queue and split
@@ -78,25 +69,31 @@ module chw_axi_rd
   axi_id_t [QUEUE_DEPTH-1:0] id_q;
   rob_index_t [QUEUE_DEPTH-1:0] next_q;
 
+  logic free_avail;
+  rob_index_t free_row;
+  logic offer_hold_q;
+  rob_index_t offer_row_q;
   logic row_avail;
   rob_index_t alloc_row;
   logic alloc;
   rob_index_t split_prev_q;
   logic link_valid;
 
-  // Map and insert stage
-  logic map_in_ready;
-  rd_ctx_t map_in_ctx;
-  logic ins_valid;
-  logic ins_ready;
-  dram_line_t ins_line;
-  logic ins_decerr;
-  rd_ctx_t ins_ctx;
+  // Map and insert
+  logic map_valid;
+  logic map_ready;
+  dram_line_t map_line;
+  logic map_decerr;
   logic ins_fire;
   logic decerr_mark;
+  logic decerr_head_q;
+  rob_index_t decerr_row_q;
 
-  // Read data path write
-  rob_index_t write_row;
+  // Read data path write, registered on arrival
+  logic write_valid_q;
+  rob_index_t write_row_q;
+  logic [AXI_DATA_BITS-1:0] write_data_q;
+  logic write_poison_q;
 
   // ID order
   logic [QUEUE_DEPTH-1:0] blocked;
@@ -132,8 +129,7 @@ module chw_axi_rd
   logic r2_last_q;
   logic r2_decerr_q;
   logic r2_excl_q;
-  logic r3_valid_q;
-  axi_r_t r3_q;
+  logic r_ready;
   logic burst_decerr_q;
 
   logic r2_move;
@@ -187,19 +183,63 @@ module chw_axi_rd
       .beat       (beat)
   );
 
-  // Free row, lowest first
+  // Free row, lowest first. The row offered with a waiting insert is held,
+  // because a row freed meanwhile must not change the offer.
   always_comb begin
-    row_avail = 1'b0;
-    alloc_row = '0;
+    free_avail = 1'b0;
+    free_row   = '0;
     for (int row = QUEUE_DEPTH - 1; row >= 0; row--) begin
       if (!busy_q[row]) begin
-        row_avail = 1'b1;
-        alloc_row = rob_index_t'(row);
+        free_avail = 1'b1;
+        free_row   = rob_index_t'(row);
       end
     end
   end
 
-  assign beat_ready = row_avail && map_in_ready;
+  assign row_avail = offer_hold_q || free_avail;
+  assign alloc_row = offer_hold_q ? offer_row_q : free_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_hold_q <= 1'b0;
+      offer_row_q  <= '0;
+    end else begin
+      offer_hold_q <= axi_txq_rd_valid && !txq_axi_rd_ready;
+      if (!offer_hold_q) offer_row_q <= free_row;
+    end
+  end
+
+  // Address map, a wire here so that a beat reaches the queue in the cycle
+  // it leaves the split
+  chw_addr_map #(
+      .SID_BITS    (SID_BITS),
+      .CTX_BITS    (1),
+      .OUT_REGISTER(1'b0)
+  ) u_map (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_map   (cfg_map),
+      .in_valid  (beat_valid && row_avail),
+      .in_ready  (map_ready),
+      .in_line   (beat.line),
+      .in_ctx    (1'b0),
+      .out_valid (map_valid),
+      .out_ready (map_decerr || (insert_open && txq_axi_rd_ready)),
+      .out_line  (map_line),
+      .out_decerr(map_decerr),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_ctx   ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Insert, where DECERR lines complete without a DRAM access
+  assign axi_txq_rd_valid = map_valid && insert_open && !map_decerr;
+  assign axi_txq_rd_line = map_line;
+  assign axi_txq_rd_rob_row = qidx_t'(alloc_row);
+  assign ins_fire = axi_txq_rd_valid && txq_axi_rd_ready;
+  assign decerr_mark = map_valid && map_decerr;
+
+  assign beat_ready = row_avail && map_ready;
   assign alloc = beat_valid && beat_ready;
   assign link_valid = alloc && !beat.first;
 
@@ -208,48 +248,24 @@ module chw_axi_rd
     else if (alloc) split_prev_q <= alloc_row;
   end
 
-  // Address map
-  always_comb begin
-    map_in_ctx.row = alloc_row;
-    map_in_ctx.first = beat.first;
-    map_in_ctx.excl = beat.excl;
-    map_in_ctx.id = beat.id;
-    map_in_ctx.excl_addr = beat.excl_addr;
-    map_in_ctx.excl_size_log2 = beat.excl_size_log2;
+  assign rd_excl_set_valid = ins_fire && beat.first && beat.excl;
+  assign rd_excl_set_id = beat.id;
+  assign rd_excl_set_addr = beat.excl_addr;
+  assign rd_excl_set_size_log2 = beat.excl_size_log2;
+
+  // Lines from the read data path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_valid_q <= 1'b0;
+    else write_valid_q <= rdp_axi_rob_valid;
   end
 
-  chw_addr_map #(
-      .SID_BITS(SID_BITS),
-      .CTX_BITS(CTX_BITS)
-  ) u_map (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg_map   (cfg_map),
-      .in_valid  (beat_valid && row_avail),
-      .in_ready  (map_in_ready),
-      .in_line   (beat.line),
-      .in_ctx    (map_in_ctx),
-      .out_valid (ins_valid),
-      .out_ready (ins_ready),
-      .out_line  (ins_line),
-      .out_decerr(ins_decerr),
-      .out_ctx   (ins_ctx)
-  );
-
-  // Insert, where DECERR lines complete without a DRAM access
-  assign axi_txq_rd_valid = ins_valid && insert_open && !ins_decerr;
-  assign axi_txq_rd_line = ins_line;
-  assign axi_txq_rd_rob_row = qidx_t'(ins_ctx.row);
-  assign ins_fire = axi_txq_rd_valid && txq_axi_rd_ready;
-  assign ins_ready = ins_decerr || (insert_open && txq_axi_rd_ready);
-  assign decerr_mark = ins_valid && ins_decerr;
-
-  assign rd_excl_set_valid = ins_fire && ins_ctx.first && ins_ctx.excl;
-  assign rd_excl_set_id = ins_ctx.id;
-  assign rd_excl_set_addr = ins_ctx.excl_addr;
-  assign rd_excl_set_size_log2 = ins_ctx.excl_size_log2;
-
-  assign write_row = rob_index_t'(rdp_axi_rob_row);
+  always_ff @(posedge clk) begin
+    if (rdp_axi_rob_valid) begin
+      write_row_q <= rob_index_t'(rdp_axi_rob_row);
+      write_data_q <= rdp_axi_rob_data;
+      write_poison_q <= rdp_axi_rob_poison;
+    end
+  end
 
   // Per-ID order of bursts
   chw_axi_id_chain #(
@@ -268,7 +284,7 @@ module chw_axi_rd
   );
 
   // ROB read, pop and bypass
-  assign r2_move = r2_valid_q && (!r3_valid_q || s_axi_rready);
+  assign r2_move = r2_valid_q && r_ready;
   assign r2_free = !r2_valid_q || r2_move;
   assign cand_active = eng_active_q && eng_known_q && done_q[eng_row_q];
   assign cand_pop = !eng_active_q && (ring_count_q != '0);
@@ -277,26 +293,25 @@ module chw_axi_rd
   assign pop = rob_read && !eng_active_q;
 
   // Bypass. The line the R engine waits for, or the head of a burst when the
-  // engine and the ring are idle, goes from the read data path into R3. A
-  // head bypasses only when no ring push is pending, so bursts still leave
-  // in the order their first lines land.
-  assign bypass_head = rdp_axi_rob_valid && head_q[write_row] && !blocked[write_row]
-      && !eng_active_q && (ring_count_q == '0) && !landed_q && !unblock_valid;
-  assign bypass_next = rdp_axi_rob_valid && eng_active_q && eng_known_q && (eng_row_q == write_row);
-  assign bypass = (bypass_head || bypass_next) && !r2_valid_q && (!r3_valid_q || s_axi_rready);
+  // engine and the ring are idle, goes from the arrival register into the R
+  // skid buffer. A head bypasses only when no ring push is pending, so bursts
+  // still leave in the order their first lines land.
+  assign bypass_head = write_valid_q && head_q[write_row_q] && !blocked[write_row_q]
+      && !eng_active_q && (ring_count_q == '0) && !landed_q && !decerr_head_q && !unblock_valid;
+  assign bypass_next = write_valid_q && eng_active_q && eng_known_q && (eng_row_q == write_row_q);
+  assign bypass = (bypass_head || bypass_next) && !r2_valid_q && r_ready;
 
   assign start_valid = pop || (bypass && bypass_head);
-  assign start_row = bypass ? write_row : rob_read_row;
+  assign start_row = bypass ? write_row_q : rob_read_row;
 
   assign take = rob_read || bypass;
-  assign take_row = bypass ? write_row : rob_read_row;
+  assign take_row = bypass ? write_row_q : rob_read_row;
   assign take_next_known = next_valid_q[take_row] || (link_valid && (split_prev_q == take_row));
   assign take_next_row = next_valid_q[take_row] ? next_q[take_row] : alloc_row;
 
   // The ring push of a landed head and the start of a burst in the ID chain
-  // take effect one cycle late. That keeps the row of the read data path,
-  // which arrives late in the cycle, out of the ring and chain updates.
-  assign land_head = rdp_axi_rob_valid && head_q[write_row] && !blocked[write_row]
+  // take effect one cycle late, which keeps the ring and chain updates short
+  assign land_head = write_valid_q && head_q[write_row_q] && !blocked[write_row_q]
       && !(bypass && bypass_head);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -307,19 +322,29 @@ module chw_axi_rd
       chain_start_row_q <= '0;
     end else begin
       landed_q <= land_head;
-      if (land_head) landed_row_q <= write_row;
+      if (land_head) landed_row_q <= write_row_q;
       chain_start_q <= start_valid;
       if (start_valid) chain_start_row_q <= start_row;
     end
   end
 
-  // Ready ring pushes. A head unblocked in the cycle its data lands is pushed
-  // once, by the unblock.
+  // Ready ring pushes. A DECERR head is pushed in the cycle after its
+  // allocation, once the ID chain has said whether it is blocked. A head
+  // unblocked in the cycle its data lands is pushed once, by the unblock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decerr_head_q <= 1'b0;
+      decerr_row_q  <= '0;
+    end else begin
+      decerr_head_q <= decerr_mark && alloc && beat.first;
+      if (decerr_mark && alloc) decerr_row_q <= alloc_row;
+    end
+  end
+
   assign push_done = landed_q;
-  assign push_decerr = decerr_mark && head_q[ins_ctx.row] && !blocked[ins_ctx.row];
+  assign push_decerr = decerr_head_q && !blocked[decerr_row_q];
   assign push_unblock = unblock_valid && (done_q[unblock_row]
-      || (rdp_axi_rob_valid && (write_row == unblock_row))
-      || (decerr_mark && (ins_ctx.row == unblock_row)));
+      || (write_valid_q && (write_row_q == unblock_row)));
   assign push_offset_decerr = rob_index_t'(push_done);
   assign push_offset_unblock = rob_index_t'(push_done) + rob_index_t'(push_decerr);
   assign push_count = rob_count_t'(push_done) + rob_count_t'(push_decerr)
@@ -333,7 +358,7 @@ module chw_axi_rd
       ring_count_q <= '0;
     end else begin
       if (push_done) ring_q[ring_wr_q] <= landed_row_q;
-      if (push_decerr) ring_q[ring_wr_q+push_offset_decerr] <= ins_ctx.row;
+      if (push_decerr) ring_q[ring_wr_q+push_offset_decerr] <= decerr_row_q;
       if (push_unblock) ring_q[ring_wr_q+push_offset_unblock] <= unblock_row;
       if (push_count != '0) ring_wr_q <= ring_wr_q + rob_index_t'(push_count);
       if (pop) ring_rd_q <= ring_rd_q + 1'b1;
@@ -355,19 +380,15 @@ module chw_axi_rd
       next_q <= '0;
     end else begin
       if (take) busy_q[take_row] <= 1'b0;
-      if (rdp_axi_rob_valid) done_q[write_row] <= 1'b1;
-      if (decerr_mark) begin
-        done_q[ins_ctx.row]   <= 1'b1;
-        decerr_q[ins_ctx.row] <= 1'b1;
-      end
+      if (write_valid_q) done_q[write_row_q] <= 1'b1;
       if (link_valid) begin
         next_valid_q[split_prev_q] <= 1'b1;
         next_q[split_prev_q] <= alloc_row;
       end
       if (alloc) begin
         busy_q[alloc_row] <= 1'b1;
-        done_q[alloc_row] <= 1'b0;
-        decerr_q[alloc_row] <= 1'b0;
+        done_q[alloc_row] <= map_decerr;
+        decerr_q[alloc_row] <= map_decerr;
         head_q[alloc_row] <= beat.first;
         last_q[alloc_row] <= beat.last;
         excl_q[alloc_row] <= beat.excl;
@@ -402,9 +423,9 @@ module chw_axi_rd
       .DEPTH(QUEUE_DEPTH)
   ) u_rob (
       .clk    (clk),
-      .wr_en  (rdp_axi_rob_valid),
-      .wr_addr(write_row),
-      .wr_data({rdp_axi_rob_poison, rdp_axi_rob_data}),
+      .wr_en  (write_valid_q),
+      .wr_addr(write_row_q),
+      .wr_data({write_poison_q, write_data_q}),
       .wr_mask('1),
       .rd_en  (rob_read),
       .rd_addr(rob_read_row),
@@ -430,16 +451,16 @@ module chw_axi_rd
     end
   end
 
-  // R3 output register
+  // R beat into the skid buffer
   always_comb begin
     if (bypass) begin
-      r3_next.id   = id_q[write_row];
-      r3_next.data = rdp_axi_rob_data;
-      r3_next.last = last_q[write_row];
-      r3_next.user = rdp_axi_rob_poison;
+      r3_next.id   = id_q[write_row_q];
+      r3_next.data = write_data_q;
+      r3_next.last = last_q[write_row_q];
+      r3_next.user = write_poison_q;
       beat_decerr  = 1'b0;
-      if (rdp_axi_rob_poison) r3_next.resp = AXI_RESP_SLVERR;
-      else if (excl_q[write_row]) r3_next.resp = AXI_RESP_EXOKAY;
+      if (write_poison_q) r3_next.resp = AXI_RESP_SLVERR;
+      else if (excl_q[write_row_q]) r3_next.resp = AXI_RESP_EXOKAY;
       else r3_next.resp = AXI_RESP_OKAY;
     end else begin
       r3_next.id   = r2_id_q;
@@ -457,25 +478,27 @@ module chw_axi_rd
   assign r3_load = r2_move || bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r3_valid_q <= 1'b0;
-      burst_decerr_q <= 1'b0;
-    end else if (r3_load) begin
-      r3_valid_q <= 1'b1;
-      burst_decerr_q <= !r3_next.last && (burst_decerr_q || beat_decerr);
-    end else if (s_axi_rready) begin
-      r3_valid_q <= 1'b0;
-    end
+    if (!rst_n) burst_decerr_q <= 1'b0;
+    else if (r3_load) burst_decerr_q <= !r3_next.last && (burst_decerr_q || beat_decerr);
   end
 
-  always_ff @(posedge clk) begin
-    if (r3_load) r3_q <= r3_next;
-  end
+  // R leaves from registers, and s_axi_rready reaches only the skid buffer
+  chw_skid_buffer #(
+      .WIDTH($bits(axi_r_t))
+  ) u_r_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (r3_load),
+      .in_ready (r_ready),
+      .in_data  (r3_next),
+      .out_valid(s_axi_rvalid),
+      .out_ready(s_axi_rready),
+      .out_data (s_axi_r)
+  );
 
-  assign s_axi_r = r3_q;
-  assign s_axi_rvalid = r3_valid_q;
   assign rd_decerr_burst = r3_load && r3_next.last && (burst_decerr_q || beat_decerr);
 
-  assign rd_busy = !ar_empty || ins_valid || (|busy_q) || r2_valid_q || r3_valid_q || chain_start_q;
+  assign rd_busy = !ar_empty || (|busy_q) || r2_valid_q || s_axi_rvalid || chain_start_q
+      || write_valid_q || decerr_head_q;
 
 endmodule

@@ -185,8 +185,8 @@ module chw_axi_wr
   slot_t b_slot;
   slot_t rr_ptr_q;
   logic b_load;
-  logic b_valid_q;
-  axi_b_t b_q;
+  logic b_ready;
+  axi_b_t b_next;
   logic [1:0] b_resp;
 
   // AW queue
@@ -531,28 +531,35 @@ module chw_axi_wr
     else b_resp = AXI_RESP_OKAY;
   end
 
-  assign b_load = b_any && (!b_valid_q || s_axi_bready);
+  assign b_load = b_any && b_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_q <= '0;
-      rr_ptr_q <= '0;
-    end else if (b_load) begin
-      b_valid_q <= 1'b1;
-      b_q.id <= slot_id_q[b_slot];
-      b_q.resp <= b_resp;
-      rr_ptr_q <= b_slot + 1'b1;
-    end else if (s_axi_bready) begin
-      b_valid_q <= 1'b0;
-    end
+    if (!rst_n) rr_ptr_q <= '0;
+    else if (b_load) rr_ptr_q <= b_slot + 1'b1;
   end
 
-  assign s_axi_b = b_q;
-  assign s_axi_bvalid = b_valid_q;
+  always_comb begin
+    b_next.id   = slot_id_q[b_slot];
+    b_next.resp = b_resp;
+  end
+
+  // B leaves from registers, and s_axi_bready reaches only the skid buffer
+  chw_skid_buffer #(
+      .WIDTH($bits(axi_b_t))
+  ) u_b_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (b_load),
+      .in_ready (b_ready),
+      .in_data  (b_next),
+      .out_valid(s_axi_bvalid),
+      .out_ready(s_axi_bready),
+      .out_data (s_axi_b)
+  );
+
   assign wr_decerr_burst = b_load && (b_resp == AXI_RESP_DECERR);
 
   assign wr_busy = !aw_empty || map_out_valid || !line_queue_empty || head_valid
-      || resp_pending_q || (|slot_busy_q) || b_valid_q || fill_active;
+      || resp_pending_q || (|slot_busy_q) || s_axi_bvalid || fill_active;
 
 endmodule

@@ -12,8 +12,14 @@ module chw_axi_rd_checker #(
     input logic [   QUEUE_DEPTH-1:0] decerr_q,
     input logic [   QUEUE_DEPTH-1:0] blocked,
     input logic                      rdp_axi_rob_valid,
-    input logic [ROB_INDEX_BITS-1:0] write_row,
     input logic [               5:0] rdp_axi_rob_row,
+    input logic                      write_valid_q,
+    input logic [ROB_INDEX_BITS-1:0] write_row_q,
+    input logic                      offer_hold_q,
+    input logic [ROB_INDEX_BITS-1:0] offer_row_q,
+    input logic                      alloc_decerr,
+    input logic                      r3_load,
+    input logic                      r_ready,
     input logic                      take,
     input logic [ROB_INDEX_BITS-1:0] take_row,
     input logic                      start_valid,
@@ -27,13 +33,32 @@ module chw_axi_rd_checker #(
   a_rob_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !busy_q[alloc_row]);
 
-  // The read data path writes only reserved rows that wait for data
+  // A row offered with a waiting insert stays free until the insert
+  a_offer_row_free :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_hold_q |-> !busy_q[offer_row_q]);
+  a_offer_row_used :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_hold_q && alloc |-> alloc_row == offer_row_q);
+
+  // The read data path writes only reserved rows that wait for data, one
+  // cycle after the line arrives
+  a_rob_arrival_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_q == $past(rdp_axi_rob_valid));
   a_rob_write_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdp_axi_rob_valid |-> busy_q[write_row] && !done_q[write_row] && !decerr_q[write_row]);
+      write_valid_q |-> busy_q[write_row_q] && !done_q[write_row_q] && !decerr_q[write_row_q]);
   a_rob_write_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdp_axi_rob_valid |-> (32'(rdp_axi_rob_row) < QUEUE_DEPTH));
+  a_decerr_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc && alloc_decerr |=> done_q[$past(
+      alloc_row
+  )] && decerr_q[$past(
+      alloc_row
+  )]);
+
+  // R beats enter the skid buffer only while it has room
+  a_r_load_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) r3_load |-> r_ready);
 
   // A row leaves once, after its data
   a_rob_take_busy :
@@ -64,8 +89,14 @@ bind chw_axi_rd chw_axi_rd_checker #(
     .decerr_q         (decerr_q),
     .blocked          (blocked),
     .rdp_axi_rob_valid(rdp_axi_rob_valid),
-    .write_row        (write_row),
     .rdp_axi_rob_row  (rdp_axi_rob_row),
+    .write_valid_q    (write_valid_q),
+    .write_row_q      (write_row_q),
+    .offer_hold_q     (offer_hold_q),
+    .offer_row_q      (offer_row_q),
+    .alloc_decerr     (decerr_mark),
+    .r3_load          (r3_load),
+    .r_ready          (r_ready),
     .take             (take),
     .take_row         (take_row),
     .start_valid      (start_valid),

@@ -13,6 +13,7 @@ module chw_axi_wr_checker #(
     input logic [  SLOT_BITS-1:0] alloc_slot,
     input logic [QUEUE_DEPTH-1:0] slot_busy_q,
     input logic                   b_load,
+    input logic                   b_ready,
     input logic [  SLOT_BITS-1:0] b_slot,
     input logic [QUEUE_DEPTH-1:0] blocked,
     input logic                   txq_axi_wr_resp_valid,
@@ -32,6 +33,10 @@ module chw_axi_wr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) b_load |-> slot_busy_q[b_slot]);
   a_b_unblocked :
   assert property (@(posedge clk) disable iff (!rst_n) b_load |-> !blocked[b_slot]);
+
+  // B responses enter the skid buffer only while it has room
+  a_b_load_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) b_load |-> b_ready);
 
   // The insert answer comes exactly one cycle after the insert
   a_resp_expected :
@@ -56,6 +61,7 @@ bind chw_axi_wr chw_axi_wr_checker #(
     .alloc_slot           (alloc_slot),
     .slot_busy_q          (slot_busy_q),
     .b_load               (b_load),
+    .b_ready              (b_ready),
     .b_slot               (b_slot),
     .blocked              (blocked),
     .txq_axi_wr_resp_valid(txq_axi_wr_resp_valid),

@@ -1,8 +1,10 @@
 ../../../rtl/pkg/chw_pkg.sv
 ../../../rtl/lib/chw_fifo.sv
+../../../rtl/lib/chw_skid_buffer.sv
 ../../../rtl/lib/chw_ram_1r1w.sv
 -F ../../../rtl/axi/files.f
 ../../../rtl/sva/chw_fifo_checker.sv
+../../../rtl/sva/chw_skid_buffer_checker.sv
 ../../../rtl/sva/chw_ram_1r1w_checker.sv
 ../../../rtl/sva/chw_axi_port_checker.sv
 ../../../rtl/sva/chw_axi_rd_checker.sv
