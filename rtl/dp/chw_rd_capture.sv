@@ -1,26 +1,32 @@
 // Read burst capture of one pseudo channel. The PHY drives its read lanes
 // from its own registers, and we cut them into bursts of two CK lanes by
 // counting valid lanes. Each burst takes its tag from the queue when its
-// first lane arrives, so the tag's DBI reset flag can clear the mirror of the
-// device's DBIac state in front of that UI. Up to two checked bursts leave
-// per cycle, the earlier one on output 0.
+// first lane arrives. Up to two bursts leave per cycle, the earlier one on
+// output 0, with DBI decoded and nothing else in front of the syndromes.
+// The DBI, DPAR and SEV checks run on a registered copy of the lanes, with
+// the mirror of the device's DBIac state, and their results leave two cycles
+// after their burst, next to the decoder's output.
 module chw_rd_capture
   import chw_pkg::*;
   import chw_dp_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Only the read options concern capture
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dp_cfg_t              cfg_dp,
+    input  dp_cfg_t                            cfg_dp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  phy_rd_t              phy_rd,
-    input  rd_tag_entry_t  [1:0] tag_head,
-    output logic           [1:0] tag_pop,
-    output logic           [1:0] burst_valid,
-    output burst_t         [1:0] burst_data,
-    output rd_burst_info_t [1:0] burst_info,
-    output logic                 capture_busy
+    input  phy_rd_t                            phy_rd,
+    input  rd_tag_entry_t  [1:0]               tag_head,
+    output logic           [1:0]               tag_pop,
+    output logic           [1:0]               burst_valid,
+    output burst_t         [1:0]               burst_data,
+    output rd_burst_info_t [1:0]               burst_info,
+    output logic           [1:0]               check_dbi_error,
+    output logic           [1:0]               check_dpar_error,
+    output logic           [1:0]               check_sev_valid,
+    output logic           [1:0][SEV_BITS-1:0] check_sev_code,
+    output logic                               capture_busy
 );
 
   typedef struct packed {
@@ -32,7 +38,6 @@ module chw_rd_capture
   typedef struct packed {
     rd_tag_entry_t entry;
     burst_lane_t   data;
-    lane_check_t   check;
   } first_lane_t;
 
   // Framing
@@ -44,8 +49,22 @@ module chw_rd_capture
   rd_tag_entry_t [CK_PER_CYCLE-1:0] start_entry;
   first_lane_t carry_q;
 
-  // Per UI
+  // Per UI and lane
   logic [UI_PER_CYCLE-1:0][DQ_BITS-1:0] decoded;
+  burst_lane_t [CK_PER_CYCLE-1:0] lane_data;
+  first_lane_t [1:0] burst_first;
+  burst_lane_t [1:0] burst_second;
+
+  // Checks, one cycle behind
+  logic [UI_PER_CYCLE-1:0] raw_valid_q;
+  logic [UI_PER_CYCLE-1:0][DQ_BITS-1:0] raw_dq_q;
+  logic [UI_PER_CYCLE-1:0][DBI_BITS-1:0] raw_dbi_q;
+  logic [UI_PER_CYCLE-1:0][ECC_BITS-1:0] raw_ecc_q;
+  logic [UI_PER_CYCLE-1:0][SEV_BITS-1:0] raw_sev_q;
+  logic [UI_PER_CYCLE-1:0] raw_dpar_q;
+  logic [CK_PER_CYCLE-1:0] raw_reset_q;
+  logic raw_carry_start_q;
+  logic raw_carry_finish_q;
   logic [UI_PER_CYCLE-1:0] ui_reset;
   logic [DQ_BITS-1:0] previous_dq[UI_PER_CYCLE+1];
   logic [DBI_BITS-1:0] previous_dbi[UI_PER_CYCLE+1];
@@ -53,13 +72,10 @@ module chw_rd_capture
   logic [UI_PER_CYCLE-1:0] ui_dpar_error;
   logic [DQ_BITS-1:0] state_dq_q;
   logic [DBI_BITS-1:0] state_dbi_q;
-
-  // Per lane
-  burst_lane_t [CK_PER_CYCLE-1:0] lane_data;
   lane_check_t [CK_PER_CYCLE-1:0] lane_check;
-  first_lane_t [1:0] burst_first;
-  burst_lane_t [1:0] burst_second;
-  lane_check_t [1:0] burst_second_check;
+  lane_check_t check_carry_q;
+  lane_check_t [1:0] burst_check;
+  lane_check_t [1:0] burst_check_q;
 
   // Framing. Valid lanes alternate between a burst's first and second lane.
   always_comb begin
@@ -86,32 +102,105 @@ module chw_rd_capture
   assign start_entry[1] = tag_head[0];
   assign start_entry[2] = lane_start[0] ? tag_head[1] : tag_head[0];
 
-  // DBI decode, the DBIac mirror and DPAR
+  // DBI decode
+  for (genvar ui = 0; ui < UI_PER_CYCLE; ui++) begin : g_decode
+    for (genvar byte_lane = 0; byte_lane < DBI_BITS; byte_lane++) begin : g_byte
+      assign decoded[ui][8*byte_lane+:8] = phy_rd.dq[ui][8*byte_lane+:8]
+          ^ {8{cfg_dp.rd_dbi && phy_rd.dbi[ui][byte_lane]}};
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < CK_PER_CYCLE; lane++) begin
+      for (int offset = 0; offset < UI_PER_CK; offset++) begin
+        lane_data[lane].dq[offset]  = decoded[lane*UI_PER_CK+offset];
+        lane_data[lane].ecc[offset] = phy_rd.ecc[lane*UI_PER_CK+offset];
+      end
+    end
+  end
+
+  // A burst that starts in lane 2 finishes in lane 0 of the next cycle
+  always_ff @(posedge clk) begin
+    if (lane_start[2]) carry_q <= '{entry: start_entry[2], data: lane_data[2]};
+  end
+
+  // Finished bursts: output 0 ends in lane 0 or 1, output 1 in lane 2
+  always_comb begin
+    if (lane_finish[0]) begin
+      burst_first[0]  = carry_q;
+      burst_second[0] = lane_data[0];
+    end else begin
+      burst_first[0]  = '{entry: start_entry[0], data: lane_data[0]};
+      burst_second[0] = lane_data[1];
+    end
+    burst_first[1]  = '{entry: start_entry[1], data: lane_data[1]};
+    burst_second[1] = lane_data[2];
+
+    burst_valid[0]  = lane_finish[0] || lane_finish[1];
+    burst_valid[1]  = lane_finish[2];
+    for (int i = 0; i < 2; i++) begin
+      burst_data[i].dq = {burst_second[i].dq, burst_first[i].data.dq};
+      burst_data[i].ecc = {burst_second[i].ecc, burst_first[i].data.ecc};
+      burst_info[i] = '0;
+      burst_info[i].tag = burst_first[i].entry.tag;
+      burst_info[i].line = burst_first[i].entry.line;
+    end
+  end
+
+  // Lanes for the checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_valid_q <= '0;
+      raw_reset_q <= '0;
+      raw_carry_start_q <= 1'b0;
+      raw_carry_finish_q <= 1'b0;
+    end else begin
+      raw_valid_q <= phy_rd.valid;
+      raw_carry_start_q <= lane_start[2];
+      raw_carry_finish_q <= lane_finish[0];
+      for (int lane = 0; lane < CK_PER_CYCLE; lane++) begin
+        raw_reset_q[lane] <= lane_start[lane] && start_entry[lane].dbi_reset;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|phy_rd.valid) begin
+      raw_dq_q   <= phy_rd.dq;
+      raw_dbi_q  <= phy_rd.dbi;
+      raw_ecc_q  <= phy_rd.ecc;
+      raw_sev_q  <= phy_rd.sev;
+      raw_dpar_q <= phy_rd.dpar;
+    end
+  end
+
+  // DBI check against the DBIac mirror, and DPAR
   for (genvar ui = 0; ui < UI_PER_CYCLE; ui++) begin : g_ui
     localparam int LANE = ui / UI_PER_CK;
     logic [ DQ_BITS-1:0] base_dq;
     logic [DBI_BITS-1:0] base_dbi;
     logic [DBI_BITS-1:0] want_dbi;
+    logic [ DQ_BITS-1:0] raw_decoded;
 
-    assign ui_reset[ui] = (ui % UI_PER_CK == 0) && lane_start[LANE] && start_entry[LANE].dbi_reset;
+    assign ui_reset[ui] = (ui % UI_PER_CK == 0) && raw_reset_q[LANE];
     assign base_dq = ui_reset[ui] ? '0 : previous_dq[ui];
     assign base_dbi = ui_reset[ui] ? '0 : previous_dbi[ui];
 
     for (genvar byte_lane = 0; byte_lane < DBI_BITS; byte_lane++) begin : g_byte
-      assign decoded[ui][8*byte_lane+:8] = phy_rd.dq[ui][8*byte_lane+:8]
-          ^ {8{cfg_dp.rd_dbi && phy_rd.dbi[ui][byte_lane]}};
+      assign raw_decoded[8*byte_lane+:8] = raw_dq_q[ui][8*byte_lane+:8]
+          ^ {8{cfg_dp.rd_dbi && raw_dbi_q[ui][byte_lane]}};
       assign want_dbi[byte_lane] = dbi_rule(
-          decoded[ui][8*byte_lane+:8], base_dq[8*byte_lane+:8], base_dbi[byte_lane]
+          raw_decoded[8*byte_lane+:8], base_dq[8*byte_lane+:8], base_dbi[byte_lane]
       );
     end
 
-    assign previous_dq[ui+1] = phy_rd.valid[ui] ? phy_rd.dq[ui] : base_dq;
-    assign previous_dbi[ui+1] = phy_rd.valid[ui] ? (phy_rd.dbi[ui] & {DBI_BITS{cfg_dp.rd_dbi}}) : base_dbi;
-    assign ui_dbi_error[ui] = phy_rd.valid[ui] && cfg_dp.rd_dbi && (want_dbi != phy_rd.dbi[ui]);
+    assign previous_dq[ui+1] = raw_valid_q[ui] ? raw_dq_q[ui] : base_dq;
+    assign previous_dbi[ui+1] = raw_valid_q[ui] ? (raw_dbi_q[ui] & {DBI_BITS{cfg_dp.rd_dbi}}) : base_dbi;
+    assign ui_dbi_error[ui] = raw_valid_q[ui] && cfg_dp.rd_dbi && (want_dbi != raw_dbi_q[ui]);
 
     // The DBI pins count toward DPAR only while the device drives them
-    assign ui_dpar_error[ui] = phy_rd.valid[ui] && cfg_dp.rd_dpar
-        && (phy_rd.dpar[ui] != ((^phy_rd.dq[ui]) ^ (cfg_dp.rd_dbi && (^phy_rd.dbi[ui])) ^ (^phy_rd.ecc[ui])));
+    assign ui_dpar_error[ui] = raw_valid_q[ui] && cfg_dp.rd_dpar
+        && (raw_dpar_q[ui] != ((^raw_dq_q[ui]) ^ (cfg_dp.rd_dbi && (^raw_dbi_q[ui])) ^ (^raw_ecc_q[ui])));
   end
 
   assign previous_dq[0]  = state_dq_q;
@@ -121,64 +210,55 @@ module chw_rd_capture
     if (!rst_n) begin
       state_dq_q  <= '0;
       state_dbi_q <= '0;
-    end else if (|phy_rd.valid) begin
+    end else if (|raw_valid_q) begin
       state_dq_q  <= previous_dq[UI_PER_CYCLE];
       state_dbi_q <= previous_dbi[UI_PER_CYCLE];
     end
   end
 
-  // Lane summaries
+  // Lane and burst summaries, framed like the data one cycle earlier
+  function automatic lane_check_t merge_checks(input lane_check_t first, input lane_check_t second);
+    lane_check_t merged;
+    merged.dbi_error  = first.dbi_error || second.dbi_error;
+    merged.dpar_error = first.dpar_error || second.dpar_error;
+    merged.sev_code   = sev_max(first.sev_code, second.sev_code);
+    return merged;
+  endfunction
+
   always_comb begin
     for (int lane = 0; lane < CK_PER_CYCLE; lane++) begin
       lane_check[lane] = '0;
       for (int offset = 0; offset < UI_PER_CK; offset++) begin
-        lane_data[lane].dq[offset]  = decoded[lane*UI_PER_CK+offset];
-        lane_data[lane].ecc[offset] = phy_rd.ecc[lane*UI_PER_CK+offset];
         lane_check[lane].dbi_error |= ui_dbi_error[lane*UI_PER_CK+offset];
         lane_check[lane].dpar_error |= ui_dpar_error[lane*UI_PER_CK+offset];
         lane_check[lane].sev_code =
-            sev_max(lane_check[lane].sev_code, phy_rd.sev[lane*UI_PER_CK+offset]);
+            sev_max(lane_check[lane].sev_code, raw_sev_q[lane*UI_PER_CK+offset]);
       end
     end
+
+    burst_check[0] = raw_carry_finish_q ? merge_checks(check_carry_q, lane_check[0]) :
+        merge_checks(lane_check[0], lane_check[1]);
+    burst_check[1] = merge_checks(lane_check[1], lane_check[2]);
   end
 
-  // A burst that starts in lane 2 finishes in lane 0 of the next cycle
   always_ff @(posedge clk) begin
-    if (lane_start[2])
-      carry_q <= '{entry: start_entry[2], data: lane_data[2], check: lane_check[2]};
+    if (raw_carry_start_q) check_carry_q <= lane_check[2];
   end
 
-  // Finished bursts: output 0 ends in lane 0 or 1, output 1 in lane 2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) burst_check_q <= '0;
+    else burst_check_q <= burst_check;
+  end
+
   always_comb begin
-    if (lane_finish[0]) begin
-      burst_first[0] = carry_q;
-      burst_second[0] = lane_data[0];
-      burst_second_check[0] = lane_check[0];
-    end else begin
-      burst_first[0] = '{entry: start_entry[0], data: lane_data[0], check: lane_check[0]};
-      burst_second[0] = lane_data[1];
-      burst_second_check[0] = lane_check[1];
-    end
-    burst_first[1] = '{entry: start_entry[1], data: lane_data[1], check: lane_check[1]};
-    burst_second[1] = lane_data[2];
-    burst_second_check[1] = lane_check[2];
-
-    burst_valid[0] = lane_finish[0] || lane_finish[1];
-    burst_valid[1] = lane_finish[2];
     for (int i = 0; i < 2; i++) begin
-      burst_data[i].dq = {burst_second[i].dq, burst_first[i].data.dq};
-      burst_data[i].ecc = {burst_second[i].ecc, burst_first[i].data.ecc};
-      burst_info[i].tag = burst_first[i].entry.tag;
-      burst_info[i].line = burst_first[i].entry.line;
-      burst_info[i].dbi_error = burst_first[i].check.dbi_error || burst_second_check[i].dbi_error;
-      burst_info[i].dpar_error = burst_first[i].check.dpar_error
-          || burst_second_check[i].dpar_error;
-      burst_info[i].sev_code =
-          sev_max(burst_first[i].check.sev_code, burst_second_check[i].sev_code);
-      burst_info[i].sev_valid = (burst_info[i].sev_code != '0);
+      check_dbi_error[i]  = burst_check_q[i].dbi_error;
+      check_dpar_error[i] = burst_check_q[i].dpar_error;
+      check_sev_code[i]   = burst_check_q[i].sev_code;
+      check_sev_valid[i]  = (burst_check_q[i].sev_code != '0);
     end
   end
 
-  assign capture_busy = (|phy_rd.valid) || open_q;
+  assign capture_busy = (|phy_rd.valid) || (|raw_valid_q) || open_q;
 
 endmodule

@@ -79,6 +79,11 @@ module chw_rdp
   logic [1:0] decoded_corrected;
   logic [1:0] decoded_uncorrectable;
   rd_burst_info_t [1:0] decoded_info;
+  logic [1:0] check_dbi_error;
+  logic [1:0] check_dpar_error;
+  logic [1:0] check_sev_valid;
+  logic [1:0][SEV_BITS-1:0] check_sev_code;
+  rd_burst_info_t [1:0] route_info;
   logic [1:0] decode_busy_q;
   logic route_busy;
 
@@ -175,16 +180,20 @@ module chw_rdp
 
   // Capture
   chw_rd_capture u_capture (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_dp      (cfg_dp),
-      .phy_rd      (phy_rd),
-      .tag_head    (tag_head),
-      .tag_pop     (tag_pop),
-      .burst_valid (captured_valid),
-      .burst_data  (captured_data),
-      .burst_info  (captured_info),
-      .capture_busy(capture_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_dp          (cfg_dp),
+      .phy_rd          (phy_rd),
+      .tag_head        (tag_head),
+      .tag_pop         (tag_pop),
+      .burst_valid     (captured_valid),
+      .burst_data      (captured_data),
+      .burst_info      (captured_info),
+      .check_dbi_error (check_dbi_error),
+      .check_dpar_error(check_dpar_error),
+      .check_sev_valid (check_sev_valid),
+      .check_sev_code  (check_sev_code),
+      .capture_busy    (capture_busy)
   );
 
   // Decode lanes. Training reads pass uncorrected so that the training
@@ -215,6 +224,17 @@ module chw_rdp
     else decode_busy_q <= captured_valid;
   end
 
+  // The capture's check results join their bursts at the decoder output
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      route_info[lane] = decoded_info[lane];
+      route_info[lane].dbi_error = check_dbi_error[lane];
+      route_info[lane].dpar_error = check_dpar_error[lane];
+      route_info[lane].sev_valid = check_sev_valid[lane];
+      route_info[lane].sev_code = check_sev_code[lane];
+    end
+  end
+
   // Routing
   chw_rd_route u_route (
       .clk                   (clk),
@@ -224,7 +244,7 @@ module chw_rdp
       .burst_error           ({decoded_error[1] && cfg_dp.ecc, decoded_error[0] && cfg_dp.ecc}),
       .burst_corrected       (decoded_corrected),
       .burst_uncorrectable   (decoded_uncorrectable),
-      .burst_info            (decoded_info),
+      .burst_info            (route_info),
       .rdp_axi_rob_valid     (rdp_axi_rob_valid),
       .rdp_axi_rob_row       (rdp_axi_rob_row),
       .rdp_axi_rob_data      (rdp_axi_rob_data),
