@@ -1,7 +1,4 @@
-// Simulation model of the ASAP7 register-file macro fakeregfile_32x46 for
-// gate-level runs. Enables and mask bits are active high, the read data holds
-// while ren_in is low, and a read and a write of one row on the same edge
-// return the old data.
+// Simulation model of the ASAP7 register-file macro fakeregfile_32x46
 module fakeregfile_32x46 (
     input  logic        rclk,
     input  logic        ren_in,
@@ -14,14 +11,19 @@ module fakeregfile_32x46 (
     input  logic [45:0] wmask_in
 );
 
-  logic [45:0] memory_q[32];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) memory_q[waddr_in] <= (memory_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= memory_q[raddr_in];
-  end
+  fakeregfile_model #(
+      .WIDTH(46),
+      .DEPTH(32)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule

@@ -1,0 +1,3 @@
++define+CHW_RAM_MACROS
+-F ../../models/files_macros.f
+-F tb.f
