@@ -39,12 +39,14 @@ module chw_skid_buffer #(
     end
   end
 
+  // The data registers load whenever they may, valid or not, which keeps
+  // in_valid off their enables
   always_ff @(posedge clk) begin
-    if (out_free && (skid_valid_q || in_valid)) out_data_q <= skid_valid_q ? skid_data_q : in_data;
+    if (out_free) out_data_q <= skid_valid_q ? skid_data_q : in_data;
   end
 
   always_ff @(posedge clk) begin
-    if (in_fire) skid_data_q <= in_data;
+    if (!skid_valid_q) skid_data_q <= in_data;
   end
 
   assign out_valid = out_valid_q;
