@@ -451,9 +451,11 @@ module chw_axi_rd
     end
   end
 
-  // R beat into the skid buffer
+  // R beat into the skid buffer. A bypass needs R2 empty and R2 moves only
+  // when full, so R2's valid picks the source and the late bypass decision
+  // stays off the data mux.
   always_comb begin
-    if (bypass) begin
+    if (!r2_valid_q) begin
       r3_next.id   = id_q[write_row_q];
       r3_next.data = write_data_q;
       r3_next.last = last_q[write_row_q];

@@ -112,7 +112,9 @@ module chw_axi_wbuf
     if (write_valid && (write_row == fill_row)) fill_mask &= ~write_strb;
   end
 
-  assign fill_write = fill_valid_q && !fill_uncorrectable_q && (fill_mask != '0);
+  // A fill whose bytes the host has all written still takes the port, with
+  // an empty mask, so that the port choice does not wait for the mask
+  assign fill_write = fill_valid_q && !fill_uncorrectable_q;
 
   always_comb begin
     fill_entry.row  = fill_row;

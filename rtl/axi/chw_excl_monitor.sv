@@ -33,7 +33,10 @@ module chw_excl_monitor
   } reservation_t;
 
   reservation_t [EXCL_ENTRIES-1:0] entry_q;
-  reservation_t [EXCL_ENTRIES-1:0] entry_next;
+  reservation_t set_reservation;
+  logic set_cleared;
+  logic [EXCL_ENTRIES-1:0] entry_cleared;
+  logic [EXCL_ENTRIES-1:0] set_here;
   logic [EXCL_ENTRIES-1:0][EXCL_ENTRIES-1:0] older_q;  // [i][j]: i set before j
 
   logic id_hit;
@@ -87,23 +90,28 @@ module chw_excl_monitor
     end
   end
 
-  // Set, then clear overlaps on the updated table
+  // Clear overlaps, on the table and on the reservation being set. Both
+  // compares run beside the set, and set_valid, which comes late from the
+  // insert handshake, only picks between their results.
+  function automatic logic clear_hits(input logic [AXI_ADDR_BITS-1:0] addr,
+                                      input excl_size_t size_log2,
+                                      input logic [LINE_BYTES-1:0] mask);
+    return clear_valid && (|(clear_strb & mask))
+        && (clear_line[AXI_LINE_BITS-1:1] == addr[AXI_ADDR_BITS-1:LINE_OFFSET_BITS+1])
+        && ((size_log2 == excl_size_t'(EXCL_MAX_LOG2)) || (clear_line[0] == addr[LINE_OFFSET_BITS]));
+  endfunction
+
   always_comb begin
-    entry_next = entry_q;
-    if (set_valid) begin
-      entry_next[set_entry].valid = 1'b1;
-      entry_next[set_entry].id = set_id;
-      entry_next[set_entry].addr = set_addr;
-      entry_next[set_entry].size_log2 = set_size_log2;
-      entry_next[set_entry].mask = set_mask;
-    end
+    set_cleared = clear_hits(set_addr, set_size_log2, set_mask);
+    set_reservation.valid = !set_cleared;
+    set_reservation.id = set_id;
+    set_reservation.addr = set_addr;
+    set_reservation.size_log2 = set_size_log2;
+    set_reservation.mask = set_mask;
     for (int entry = 0; entry < EXCL_ENTRIES; entry++) begin
-      if (clear_valid && (|(clear_strb & entry_next[entry].mask))
-          && (clear_line[AXI_LINE_BITS-1:1] == entry_next[entry].addr[AXI_ADDR_BITS-1:LINE_OFFSET_BITS+1])
-          && ((entry_next[entry].size_log2 == excl_size_t'(EXCL_MAX_LOG2))
-              || (clear_line[0] == entry_next[entry].addr[LINE_OFFSET_BITS]))) begin
-        entry_next[entry].valid = 1'b0;
-      end
+      entry_cleared[entry] =
+          clear_hits(entry_q[entry].addr, entry_q[entry].size_log2, entry_q[entry].mask);
+      set_here[entry] = set_valid && (set_entry == ENTRY_BITS'(entry));
     end
   end
 
@@ -114,7 +122,10 @@ module chw_excl_monitor
         for (int col = 0; col < EXCL_ENTRIES; col++) older_q[row][col] <= (row < col);
       end
     end else begin
-      if (set_valid || clear_valid) entry_q <= entry_next;
+      for (int entry = 0; entry < EXCL_ENTRIES; entry++) begin
+        if (set_here[entry]) entry_q[entry] <= set_reservation;
+        else if (entry_cleared[entry]) entry_q[entry].valid <= 1'b0;
+      end
       if (set_valid) begin
         for (int entry = 0; entry < EXCL_ENTRIES; entry++) begin
           if (ENTRY_BITS'(entry) != set_entry) begin
