@@ -124,9 +124,12 @@ module chw_rd_capture
     if (lane_start[2]) carry_q <= '{entry: start_entry[2], data: lane_data[2]};
   end
 
-  // Finished bursts: output 0 ends in lane 0 or 1, output 1 in lane 2
+  // Finished bursts: output 0 ends in lane 0 or 1, output 1 in lane 2. The
+  // lanes of a burst are adjacent, so a burst open at the start of the cycle
+  // is the one output 0 finishes, and the registered flag steers the wide
+  // mux instead of the PHY's valids.
   always_comb begin
-    if (lane_finish[0]) begin
+    if (open_q) begin
       burst_first[0]  = carry_q;
       burst_second[0] = lane_data[0];
     end else begin
@@ -259,6 +262,8 @@ module chw_rd_capture
     end
   end
 
-  assign capture_busy = (|phy_rd.valid) || (|raw_valid_q) || open_q;
+  // A burst is covered by its tag in the queue until its first lane, so the
+  // PHY's valids need not reach the busy flag
+  assign capture_busy = (|raw_valid_q) || open_q;
 
 endmodule
