@@ -144,8 +144,13 @@ module chw_axi_rd
   logic bypass;
   logic take;
   rob_index_t take_row;
+  logic take_last;
   logic take_next_known;
   rob_index_t take_next_row;
+  logic read_next_known;
+  rob_index_t read_next_row;
+  logic arrival_next_known;
+  rob_index_t arrival_next_row;
   logic [ROB_WIDTH-1:0] rob_read_data;
   logic r3_load;
   axi_r_t r3_next;
@@ -304,10 +309,20 @@ module chw_axi_rd
   assign start_valid = pop || (bypass && bypass_head);
   assign start_row = bypass ? write_row_q : rob_read_row;
 
+  // The successor of the row taken, looked up for the ROB read and for the
+  // arrival side by side, so that the bypass decision only picks between them
+  assign read_next_known = next_valid_q[rob_read_row]
+      || (link_valid && (split_prev_q == rob_read_row));
+  assign read_next_row = next_valid_q[rob_read_row] ? next_q[rob_read_row] : alloc_row;
+  assign arrival_next_known = next_valid_q[write_row_q]
+      || (link_valid && (split_prev_q == write_row_q));
+  assign arrival_next_row = next_valid_q[write_row_q] ? next_q[write_row_q] : alloc_row;
+
   assign take = rob_read || bypass;
   assign take_row = bypass ? write_row_q : rob_read_row;
-  assign take_next_known = next_valid_q[take_row] || (link_valid && (split_prev_q == take_row));
-  assign take_next_row = next_valid_q[take_row] ? next_q[take_row] : alloc_row;
+  assign take_last = bypass ? last_q[write_row_q] : last_q[rob_read_row];
+  assign take_next_known = bypass ? arrival_next_known : read_next_known;
+  assign take_next_row = bypass ? arrival_next_row : read_next_row;
 
   // The ring push of a landed head and the start of a burst in the ID chain
   // take effect one cycle late, which keeps the ring and chain updates short
@@ -379,7 +394,8 @@ module chw_axi_rd
       id_q <= '0;
       next_q <= '0;
     end else begin
-      if (take) busy_q[take_row] <= 1'b0;
+      if (rob_read) busy_q[rob_read_row] <= 1'b0;
+      if (bypass) busy_q[write_row_q] <= 1'b0;
       if (write_valid_q) done_q[write_row_q] <= 1'b1;
       if (link_valid) begin
         next_valid_q[split_prev_q] <= 1'b1;
@@ -407,7 +423,7 @@ module chw_axi_rd
       eng_row_q <= '0;
       eng_prev_q <= '0;
     end else if (take) begin
-      eng_active_q <= !last_q[take_row];
+      eng_active_q <= !take_last;
       eng_known_q <= take_next_known;
       eng_row_q <= take_next_row;
       eng_prev_q <= take_row;

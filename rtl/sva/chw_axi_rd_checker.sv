@@ -19,6 +19,7 @@ module chw_axi_rd_checker #(
     input logic [ROB_INDEX_BITS-1:0] offer_row_q,
     input logic                      alloc_decerr,
     input logic                      r3_load,
+    input logic                      bypass,
     input logic                      r_ready,
     input logic                      take,
     input logic [ROB_INDEX_BITS-1:0] take_row,
@@ -55,6 +56,10 @@ module chw_axi_rd_checker #(
   )] && decerr_q[$past(
       alloc_row
   )]);
+
+  // A ROB read and a bypass never take a row in the same cycle
+  a_take_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rob_read && bypass));
 
   // R beats enter the skid buffer only while it has room
   a_r_load_ready :
@@ -96,6 +101,7 @@ bind chw_axi_rd chw_axi_rd_checker #(
     .offer_row_q      (offer_row_q),
     .alloc_decerr     (decerr_mark),
     .r3_load          (r3_load),
+    .bypass           (bypass),
     .r_ready          (r_ready),
     .take             (take),
     .take_row         (take_row),
