@@ -48,9 +48,8 @@ module chw_axi_rd
   localparam int ROB_WIDTH = AXI_DATA_BITS + 1;
 
   // AR queue and split
-  logic ar_push;
-  logic ar_full;
-  logic ar_empty;
+  logic ar_ready;
+  logic ar_head_valid;
   logic ar_pop;
   axi_ax_t ar_head;
 
@@ -108,6 +107,9 @@ module chw_axi_rd
   rob_index_t [QUEUE_DEPTH-1:0] ring_q;
   rob_index_t ring_rd_q;
   rob_index_t ring_wr_q;
+  rob_index_t ring_head_q;
+  rob_index_t ring_rd_next;
+  rob_index_t ring_head_next;
   rob_count_t ring_count_q;
   logic land_head;
   logic landed_q;
@@ -156,31 +158,27 @@ module chw_axi_rd
   axi_r_t r3_next;
   logic beat_decerr;
 
-  // AR queue
-  assign s_axi_arready = ready_enable && !ar_full;
-  assign ar_push = s_axi_arvalid && s_axi_arready;
+  // AR queue of two, whose head is a register because the split, the map and
+  // the queue's insert path all follow it in one cycle
+  assign s_axi_arready = ready_enable && ar_ready;
 
-  chw_fifo #(
-      .WIDTH(AR_WIDTH),
-      .DEPTH(2)
-  ) u_ar_fifo (
+  chw_skid_buffer #(
+      .WIDTH(AR_WIDTH)
+  ) u_ar_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (ar_push),
-      .push_data(s_axi_ar),
-      .full     (ar_full),
-      .pop      (ar_pop),
-      .pop_data (ar_head),
-      .empty    (ar_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .in_valid (s_axi_arvalid && ready_enable),
+      .in_ready (ar_ready),
+      .in_data  (s_axi_ar),
+      .out_valid(ar_head_valid),
+      .out_ready(ar_pop),
+      .out_data (ar_head)
   );
 
   chw_axi_burst_split u_split (
       .clk        (clk),
       .rst_n      (rst_n),
-      .burst_valid(!ar_empty),
+      .burst_valid(ar_head_valid),
       .burst      (ar_head),
       .burst_pop  (ar_pop),
       .beat_valid (beat_valid),
@@ -294,7 +292,7 @@ module chw_axi_rd
   assign cand_active = eng_active_q && eng_known_q && done_q[eng_row_q];
   assign cand_pop = !eng_active_q && (ring_count_q != '0);
   assign rob_read = r2_free && (cand_active || cand_pop);
-  assign rob_read_row = eng_active_q ? eng_row_q : ring_q[ring_rd_q];
+  assign rob_read_row = eng_active_q ? eng_row_q : ring_head_q;
   assign pop = rob_read && !eng_active_q;
 
   // Bypass. The line the R engine waits for, or the head of a burst when the
@@ -365,18 +363,36 @@ module chw_axi_rd
   assign push_count = rob_count_t'(push_done) + rob_count_t'(push_decerr)
       + rob_count_t'(push_unblock);
 
+  // The ring head is kept in its own register, so that a pop does not put
+  // the ring's read mux in front of the successor lookup. It is the entry at
+  // the next read position after this cycle's pushes.
+  assign ring_rd_next = ring_rd_q + rob_index_t'(pop);
+
+  always_comb begin
+    ring_head_next = ring_q[ring_rd_next];
+    if (push_done && (ring_wr_q == ring_rd_next)) ring_head_next = landed_row_q;
+    if (push_decerr && (ring_wr_q + push_offset_decerr == ring_rd_next)) begin
+      ring_head_next = decerr_row_q;
+    end
+    if (push_unblock && (ring_wr_q + push_offset_unblock == ring_rd_next)) begin
+      ring_head_next = unblock_row;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_q <= '0;
       ring_rd_q <= '0;
       ring_wr_q <= '0;
+      ring_head_q <= '0;
       ring_count_q <= '0;
     end else begin
       if (push_done) ring_q[ring_wr_q] <= landed_row_q;
       if (push_decerr) ring_q[ring_wr_q+push_offset_decerr] <= decerr_row_q;
       if (push_unblock) ring_q[ring_wr_q+push_offset_unblock] <= unblock_row;
       if (push_count != '0) ring_wr_q <= ring_wr_q + rob_index_t'(push_count);
-      if (pop) ring_rd_q <= ring_rd_q + 1'b1;
+      if (pop) ring_rd_q <= ring_rd_next;
+      ring_head_q <= ring_head_next;
       if ((push_count != '0) || pop) ring_count_q <= ring_count_q + push_count - rob_count_t'(pop);
     end
   end
@@ -516,7 +532,7 @@ module chw_axi_rd
 
   assign rd_decerr_burst = r3_load && r3_next.last && (burst_decerr_q || beat_decerr);
 
-  assign rd_busy = !ar_empty || (|busy_q) || r2_valid_q || s_axi_rvalid || chain_start_q
+  assign rd_busy = ar_head_valid || (|busy_q) || r2_valid_q || s_axi_rvalid || chain_start_q
       || write_valid_q || decerr_head_q;
 
 endmodule

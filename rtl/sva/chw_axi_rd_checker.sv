@@ -20,6 +20,8 @@ module chw_axi_rd_checker #(
     input logic                      alloc_decerr,
     input logic                      r3_load,
     input logic                      bypass,
+    input logic [ROB_INDEX_BITS-1:0] ring_head_q,
+    input logic [ROB_INDEX_BITS-1:0] ring_head_entry,
     input logic                      r_ready,
     input logic                      take,
     input logic [ROB_INDEX_BITS-1:0] take_row,
@@ -77,6 +79,11 @@ module chw_axi_rd_checker #(
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !eng_active_q);
 
+  // The head register mirrors the ring entry at the read position
+  a_ring_head_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_count_q != '0 |-> ring_head_q == ring_head_entry);
+
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_count_q) <= QUEUE_DEPTH);
 
@@ -102,6 +109,8 @@ bind chw_axi_rd chw_axi_rd_checker #(
     .alloc_decerr     (decerr_mark),
     .r3_load          (r3_load),
     .bypass           (bypass),
+    .ring_head_q      (ring_head_q),
+    .ring_head_entry  (ring_q[ring_rd_q]),
     .r_ready          (r_ready),
     .take             (take),
     .take_row         (take_row),
