@@ -85,6 +85,13 @@ module chw_rdp
   logic [1:0][SEV_BITS-1:0] check_sev_code;
   rd_burst_info_t [1:0] route_info;
   logic [1:0] decode_busy_q;
+
+  // RMW fills from the route, and their output register
+  logic route_fill_valid;
+  qidx_t route_fill_row;
+  logic route_fill_half;
+  logic [BURST_BYTES*8-1:0] route_fill_data;
+  logic route_fill_uncorrectable;
   logic route_busy;
 
   // Open rows, for the line address of error events
@@ -249,11 +256,11 @@ module chw_rdp
       .rdp_axi_rob_row       (rdp_axi_rob_row),
       .rdp_axi_rob_data      (rdp_axi_rob_data),
       .rdp_axi_rob_poison    (rdp_axi_rob_poison),
-      .rdp_fill_valid        (rdp_fill_valid),
-      .rdp_fill_row          (rdp_fill_row),
-      .rdp_fill_half         (rdp_fill_half),
-      .rdp_fill_data         (rdp_fill_data),
-      .rdp_fill_uncorrectable(rdp_fill_uncorrectable),
+      .rdp_fill_valid        (route_fill_valid),
+      .rdp_fill_row          (route_fill_row),
+      .rdp_fill_half         (route_fill_half),
+      .rdp_fill_data         (route_fill_data),
+      .rdp_fill_uncorrectable(route_fill_uncorrectable),
       .rdp_train_valid       (rdp_train_valid),
       .rdp_train_index       (rdp_train_index),
       .rdp_train_data        (rdp_train_data),
@@ -262,7 +269,24 @@ module chw_rdp
       .route_busy            (route_busy)
   );
 
+  // Fills leave from registers. They come off the route's RAM queue late in
+  // the cycle and feed both the queue's settle logic and the write buffer's
+  // byte merge, which must see each fill in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rdp_fill_valid <= 1'b0;
+    else rdp_fill_valid <= route_fill_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (route_fill_valid) begin
+      rdp_fill_row <= route_fill_row;
+      rdp_fill_half <= route_fill_half;
+      rdp_fill_data <= route_fill_data;
+      rdp_fill_uncorrectable <= route_fill_uncorrectable;
+    end
+  end
+
   assign rdp_busy = (tag_count != '0) || (|start_line_q) || (|phy_rd_en) || capture_busy
-      || (|decode_busy_q) || (|decoded_valid) || route_busy;
+      || (|decode_busy_q) || (|decoded_valid) || route_busy || rdp_fill_valid;
 
 endmodule

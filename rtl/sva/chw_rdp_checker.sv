@@ -23,7 +23,9 @@ module chw_rdp_checker
     input logic       [                           1:0][ASSEMBLY_ENTRIES-1:0] route_allocate_entry,
     input logic       [                           1:0][ASSEMBLY_ENTRIES-1:0] route_hit,
     input logic       [                           1:0]                       half_push,
-    input logic       [$clog2(HALF_QUEUE_DEPTH+1)-1:0]                       half_count
+    input logic       [$clog2(HALF_QUEUE_DEPTH+1)-1:0]                       half_count,
+    input logic                                                              route_fill_valid,
+    input logic                                                              rdp_fill_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -51,6 +53,10 @@ module chw_rdp_checker
     a_assembly_single_hit :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(route_hit[i]));
   end
+
+  // Fills leave one cycle after the route gives them
+  a_fill_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) rdp_fill_valid == $past(route_fill_valid));
 
   // The ROB takes one line a cycle and the queue in front holds two
   a_completion_no_overflow :
@@ -115,5 +121,7 @@ bind chw_rdp chw_rdp_checker #(
     .route_allocate_entry(u_route.allocate_entry),
     .route_hit           (u_route.hit),
     .half_push           (u_route.half_push),
-    .half_count          (u_route.half_count)
+    .half_count          (u_route.half_count),
+    .route_fill_valid    (route_fill_valid),
+    .rdp_fill_valid      (rdp_fill_valid)
 );
