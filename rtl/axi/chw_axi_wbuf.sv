@@ -1,8 +1,7 @@
-// Write buffer and its write port. RMW fills are registered on arrival, then
-// take the port first, and a W write that loses waits in a short queue. The
-// read port merges every write not yet in the RAM, so a row read straight
-// after its insert answer or fill returns the new bytes. A fill writes only
-// bytes the host has not written by then.
+// Write buffer and its write port. RMW fills take the port first and a W write
+// that loses waits in a short queue. The read port merges every write not yet
+// in the RAM, so a row read straight after its insert answer or fill returns
+// the new bytes. A fill writes only bytes the host has not written by then.
 module chw_axi_wbuf
   import chw_pkg::*;
   import chw_axi_pkg::*;
@@ -51,11 +50,6 @@ module chw_axi_wbuf
   logic [QUEUE_DEPTH-1:0][LINE_BYTES-1:0] written_q;
 
   // Arrivals
-  logic fill_valid_q;
-  row_index_t fill_row_q;
-  logic fill_half_q;
-  logic [BURST_BYTES*8-1:0] fill_data_q;
-  logic fill_uncorrectable_q;
   row_index_t fill_row;
   logic fill_write;
   logic [LINE_BYTES-1:0] fill_mask;
@@ -84,29 +78,11 @@ module chw_axi_wbuf
   logic [AXI_DATA_BITS-1:0] ram_read_data;
   logic [AXI_DATA_BITS-1:0] ram_bit_mask;
 
-  // Fills come from the read data path's RAM queue late in the cycle, so
-  // they are registered before the byte mask and the port choice. The queue
-  // only issues the write after the fill, and a read in the cycle the fill
-  // sits here still sees it through the overlay.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_valid_q <= 1'b0;
-    else fill_valid_q <= rdp_fill_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rdp_fill_valid) begin
-      fill_row_q <= row_index_t'(rdp_fill_row);
-      fill_half_q <= rdp_fill_half;
-      fill_data_q <= rdp_fill_data;
-      fill_uncorrectable_q <= rdp_fill_uncorrectable;
-    end
-  end
-
   // Fill bytes are the half less the bytes the host wrote, this cycle's included
-  assign fill_row = fill_row_q;
+  assign fill_row = row_index_t'(rdp_fill_row);
 
   always_comb begin
-    fill_mask = fill_half_q ? {{HALF_BYTES{1'b1}}, {HALF_BYTES{1'b0}}}
+    fill_mask = rdp_fill_half ? {{HALF_BYTES{1'b1}}, {HALF_BYTES{1'b0}}}
         : {{HALF_BYTES{1'b0}}, {HALF_BYTES{1'b1}}};
     fill_mask &= ~written_q[fill_row];
     if (write_valid && (write_row == fill_row)) fill_mask &= ~write_strb;
@@ -114,11 +90,11 @@ module chw_axi_wbuf
 
   // A fill whose bytes the host has all written still takes the port, with
   // an empty mask, so that the port choice does not wait for the mask
-  assign fill_write = fill_valid_q && !fill_uncorrectable_q;
+  assign fill_write = rdp_fill_valid && !rdp_fill_uncorrectable;
 
   always_comb begin
     fill_entry.row  = fill_row;
-    fill_entry.data = {fill_data_q, fill_data_q};
+    fill_entry.data = {rdp_fill_data, rdp_fill_data};
     fill_entry.mask = fill_mask;
     beat_entry.row  = write_row;
     beat_entry.data = write_data;
@@ -254,6 +230,6 @@ module chw_axi_wbuf
     end
   end
 
-  assign wbuf_busy = !queue_empty || fill_valid_q;
+  assign wbuf_busy = !queue_empty;
 
 endmodule

@@ -10,21 +10,13 @@ module chw_axi_wbuf_checker #(
     input logic                  queue_empty,
     input logic                  ram_write,
     input logic                  write_valid,
-    input logic                  fill_write,
-    input logic                  rdp_fill_valid,
-    input logic                  fill_valid_q
+    input logic                  fill_write
 );
 
   // The queue never overflows: every arrival either reaches the RAM or a slot
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       (32'(queue_count_q) + 32'(push_count) - 32'(!queue_empty)) <= DEPTH);
-
-  // Fills are taken one cycle after they arrive
-  a_fill_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_q == $past(rdp_fill_valid));
-  a_fill_from_register :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> fill_valid_q);
 
   // The port writes whenever anything is waiting or arriving
   a_port_busy :
@@ -41,14 +33,12 @@ endmodule
 bind chw_axi_wbuf chw_axi_wbuf_checker #(
     .DEPTH(chw_axi_pkg::WBUF_QUEUE_DEPTH)
 ) u_chw_axi_wbuf_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .queue_count_q (queue_count_q),
-    .push_count    (push_count),
-    .queue_empty   (queue_empty),
-    .ram_write     (ram_write),
-    .write_valid   (write_valid),
-    .fill_write    (fill_write),
-    .rdp_fill_valid(rdp_fill_valid),
-    .fill_valid_q  (fill_valid_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .queue_count_q(queue_count_q),
+    .push_count   (push_count),
+    .queue_empty  (queue_empty),
+    .ram_write    (ram_write),
+    .write_valid  (write_valid),
+    .fill_write   (fill_write)
 );
