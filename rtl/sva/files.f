@@ -15,4 +15,6 @@ chw_dp_queue_checker.sv
 chw_wdp_checker.sv
 chw_rdp_checker.sv
 chw_txq_checker.sv
+chw_pwr_checker.sv
+chw_pwr_channel_checker.sv
 chw_train_checker.sv

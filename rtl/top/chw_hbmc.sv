@@ -96,16 +96,12 @@ module chw_hbmc
   logic                         recfg_axi_open          [NUM_PORTS];
   logic                         dram_reset_n            [NUM_CHANNELS];
 
-  // Training and power states
+  // Training
   train_cfg_t                   csr_train;
   logic         [NUM_CHANNELS-1:0] csr_train_wdqs_req;
   logic         [NUM_PORTS-1:0] csr_train_deskew_req;
   train_status_t                train_csr_status        [NUM_CHANNELS];
   train_result_t                train_csr_result        [NUM_PORTS];
-  pwr_cfg_t                     csr_pwr;
-  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
-  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
-  pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
   train_result_t                channel_train_result    [NUM_CHANNELS][2];
   logic                         recfg_csr_fill_done;
   logic                         recfg_refresh_enable    [NUM_CHANNELS];
@@ -117,6 +113,13 @@ module chw_hbmc
   logic                         train_recfg_init_hold   [NUM_CHANNELS];
   logic                         recfg_train_init_done   [NUM_CHANNELS];
   logic         [CK_PER_CYCLE-1:0] channel_csr_derr     [NUM_CHANNELS][2];
+
+  // Power states
+  pwr_cfg_t                     csr_pwr;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_enter;
+  logic         [NUM_CHANNELS-1:0] csr_pwr_sr_exit;
+  pwr_status_t                  pwr_csr_status          [NUM_CHANNELS];
+  logic         [NUM_CHANNELS-1:0] recfg_channel_busy;
 
   // Events
   rd_events_t                   rdp_csr_events          [NUM_PORTS];
@@ -189,8 +192,6 @@ module chw_hbmc
       .irq                   (irq)
   );
 
-  // Power states are not built yet
-  assign pwr_csr_status = '{default: pwr_status_t'(0)};
   always_comb begin
     recfg_csr_fill_done = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -278,6 +279,7 @@ module chw_hbmc
         .recfg_dp              (recfg_dp[ch]),
         .recfg_mode            (recfg_mode[ch]),
         .recfg_arfm_level      (recfg_arfm_level),
+        .csr_pwr               (csr_pwr),
         .recfg_txq_quiesce     (recfg_txq_quiesce[ch]),
         .txq_recfg_idle        (txq_recfg_idle[ch]),
         .recfg_refresh_hold    (recfg_refresh_hold[ch]),
@@ -309,6 +311,11 @@ module chw_hbmc
         .train_recfg_init_hold (train_recfg_init_hold[ch]),
         .train_csr_status      (train_csr_status[ch]),
         .train_csr_result      (channel_train_result[ch]),
+        .recfg_init_done       (recfg_csr_init_done),
+        .recfg_busy            (recfg_channel_busy[ch]),
+        .csr_pwr_sr_enter      (csr_pwr_sr_enter[ch]),
+        .csr_pwr_sr_exit       (csr_pwr_sr_exit[ch]),
+        .pwr_csr_status        (pwr_csr_status[ch]),
         .rdp_csr_events        (channel_rd_events[ch]),
         .axi_csr_decerr        (channel_decerr[ch]),
         .refresh_csr_debt_alarm(refresh_csr_debt_alarm[ch]),
@@ -337,6 +344,7 @@ module chw_hbmc
     end
 
     assign phy_reset_n[ch] = dram_reset_n[ch];
+    assign recfg_channel_busy[ch] = recfg_csr_update_busy[ch] || recfg_csr_arfm_busy;
   end
 
 endmodule
