@@ -88,7 +88,9 @@ module chw_axi_wbuf
     if (write_valid && (write_row == fill_row)) fill_mask &= ~write_strb;
   end
 
-  assign fill_write = rdp_fill_valid && !rdp_fill_uncorrectable && (fill_mask != '0);
+  // A fill whose bytes the host has all written still takes the port, with
+  // an empty mask, so that the port choice does not wait for the mask
+  assign fill_write = rdp_fill_valid && !rdp_fill_uncorrectable;
 
   always_comb begin
     fill_entry.row  = fill_row;

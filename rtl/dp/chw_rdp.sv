@@ -88,7 +88,19 @@ module chw_rdp
   decode_side_t [1:0] decode_side_in;
   decode_side_t [1:0] decode_side_out;
   burst_ecc_t [1:0] decoded_ecc;
+  logic [1:0] check_dbi_error;
+  logic [1:0] check_dpar_error;
+  logic [1:0] check_sev_valid;
+  logic [1:0][SEV_BITS-1:0] check_sev_code;
+  rd_burst_info_t [1:0] route_info;
   logic [1:0] decode_busy_q;
+
+  // RMW fills from the route, and their output register
+  logic route_fill_valid;
+  qidx_t route_fill_row;
+  logic route_fill_half;
+  logic [BURST_BYTES*8-1:0] route_fill_data;
+  logic route_fill_uncorrectable;
   logic route_busy;
 
   // Open rows, for the line address of error events
@@ -184,16 +196,20 @@ module chw_rdp
 
   // Capture
   chw_rd_capture u_capture (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_dp      (cfg_dp),
-      .phy_rd      (phy_rd),
-      .tag_head    (tag_head),
-      .tag_pop     (tag_pop),
-      .burst_valid (captured_valid),
-      .burst_data  (captured_data),
-      .burst_info  (captured_info),
-      .capture_busy(capture_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_dp          (cfg_dp),
+      .phy_rd          (phy_rd),
+      .tag_head        (tag_head),
+      .tag_pop         (tag_pop),
+      .burst_valid     (captured_valid),
+      .burst_data      (captured_data),
+      .burst_info      (captured_info),
+      .check_dbi_error (check_dbi_error),
+      .check_dpar_error(check_dpar_error),
+      .check_sev_valid (check_sev_valid),
+      .check_sev_code  (check_sev_code),
+      .capture_busy    (capture_busy)
   );
 
   // Decode lanes. Training reads pass uncorrected so that the training
@@ -228,6 +244,17 @@ module chw_rdp
     else decode_busy_q <= captured_valid;
   end
 
+  // The capture's check results join their bursts at the decoder output
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      route_info[lane] = decoded_info[lane];
+      route_info[lane].dbi_error = check_dbi_error[lane];
+      route_info[lane].dpar_error = check_dpar_error[lane];
+      route_info[lane].sev_valid = check_sev_valid[lane];
+      route_info[lane].sev_code = check_sev_code[lane];
+    end
+  end
+
   // Routing
   chw_rd_route u_route (
       .clk                   (clk),
@@ -237,17 +264,17 @@ module chw_rdp
       .burst_error           ({decoded_error[1] && cfg_dp.ecc, decoded_error[0] && cfg_dp.ecc}),
       .burst_corrected       (decoded_corrected),
       .burst_uncorrectable   (decoded_uncorrectable),
-      .burst_info            (decoded_info),
+      .burst_info            (route_info),
       .burst_ecc             (decoded_ecc),
       .rdp_axi_rob_valid     (rdp_axi_rob_valid),
       .rdp_axi_rob_row       (rdp_axi_rob_row),
       .rdp_axi_rob_data      (rdp_axi_rob_data),
       .rdp_axi_rob_poison    (rdp_axi_rob_poison),
-      .rdp_fill_valid        (rdp_fill_valid),
-      .rdp_fill_row          (rdp_fill_row),
-      .rdp_fill_half         (rdp_fill_half),
-      .rdp_fill_data         (rdp_fill_data),
-      .rdp_fill_uncorrectable(rdp_fill_uncorrectable),
+      .rdp_fill_valid        (route_fill_valid),
+      .rdp_fill_row          (route_fill_row),
+      .rdp_fill_half         (route_fill_half),
+      .rdp_fill_data         (route_fill_data),
+      .rdp_fill_uncorrectable(route_fill_uncorrectable),
       .rdp_train_valid       (rdp_train_valid),
       .rdp_train_index       (rdp_train_index),
       .rdp_train_data        (rdp_train_data),
@@ -257,7 +284,24 @@ module chw_rdp
       .route_busy            (route_busy)
   );
 
+  // Fills leave from registers. They come off the route's RAM queue late in
+  // the cycle and feed both the queue's settle logic and the write buffer's
+  // byte merge, which must see each fill in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rdp_fill_valid <= 1'b0;
+    else rdp_fill_valid <= route_fill_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (route_fill_valid) begin
+      rdp_fill_row <= route_fill_row;
+      rdp_fill_half <= route_fill_half;
+      rdp_fill_data <= route_fill_data;
+      rdp_fill_uncorrectable <= route_fill_uncorrectable;
+    end
+  end
+
   assign rdp_busy = (tag_count != '0) || (|start_line_q) || (|phy_rd_en) || capture_busy
-      || (|decode_busy_q) || (|decoded_valid) || route_busy;
+      || (|decode_busy_q) || (|decoded_valid) || route_busy || rdp_fill_valid;
 
 endmodule
