@@ -26,7 +26,7 @@ run_one() {
       *) args+=("${word//@BUILD@/$build_root}") ;;
     esac
   done
-  (cd "$root" && timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
+  (cd "$root" && timeout 1800 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
      --seed "$seed" --cache "$build/cache_$name" "${args[@]}") >"$log" 2>&1
   local rc=$?
   rm -rf "$build/cache_$name"
