@@ -16,6 +16,8 @@ module chw_axi_wr_checker #(
     input logic                   b_ready,
     input logic [  SLOT_BITS-1:0] b_slot,
     input logic [QUEUE_DEPTH-1:0] blocked,
+    input logic [QUEUE_DEPTH-1:0] eligible,
+    input logic [  SLOT_BITS-1:0] rr_ptr_q,
     input logic                   txq_axi_wr_resp_valid,
     input logic                   resp_pending_q,
     input logic                   fill_active,
@@ -33,6 +35,25 @@ module chw_axi_wr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) b_load |-> slot_busy_q[b_slot]);
   a_b_unblocked :
   assert property (@(posedge clk) disable iff (!rst_n) b_load |-> !blocked[b_slot]);
+
+  // An eligible slot passed over between the round-robin pointer and the pick
+  function automatic logic skipped_before(input logic [QUEUE_DEPTH-1:0] ready,
+                                          input logic [SLOT_BITS-1:0] from,
+                                          input logic [SLOT_BITS-1:0] pick);
+    logic [SLOT_BITS-1:0] slot;
+    skipped_before = 1'b0;
+    slot = from;
+    for (int step = 0; step < QUEUE_DEPTH; step++) begin
+      if (slot == pick) break;
+      if (ready[slot]) skipped_before = 1'b1;
+      slot = slot + 1'b1;
+    end
+  endfunction
+
+  // B goes to the first complete slot at or after the pointer
+  a_b_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_load |-> eligible[b_slot] && !skipped_before(eligible, rr_ptr_q, b_slot));
 
   // B responses enter the skid buffer only while it has room
   a_b_load_ready :
@@ -64,6 +85,8 @@ bind chw_axi_wr chw_axi_wr_checker #(
     .b_ready              (b_ready),
     .b_slot               (b_slot),
     .blocked              (blocked),
+    .eligible             (eligible),
+    .rr_ptr_q             (rr_ptr_q),
     .txq_axi_wr_resp_valid(txq_axi_wr_resp_valid),
     .resp_pending_q       (resp_pending_q),
     .fill_active          (fill_active),
