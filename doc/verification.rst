@@ -79,6 +79,21 @@ Test levels
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
      - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM
+   * - ``train_unit.list``
+     - ``chw_train`` with the command and data paths and the channel model
+     - the eye example, per-group eyes, DPAR, ECC off, DBI refusal, RAA at RAAMMT, the alignment with and without DERR noise, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
+   * - ``pwr_unit.list``
+     - ``chw_pwr``
+     - entry timing, a wake in the grant cycle, cancelled entries, minimum stays, the tRAASRF boundary, reset in every state, random runs
+   * - ``train.list``
+     - ``chw_hbmc``
+     - both builds: alignment on every PC at several edges, long sweeps across tREFI, missing edges, deskew eyes and failures, periodic windows under traffic with their length and gap, races with updates and ARFM changes, resets in a sweep and in a window, training at initialization, registers
+   * - ``power.list``
+     - ``chw_hbmc``
+     - both builds: power-down and its exit with and without CA parity, refresh through long power-down, self-refresh around tRAASRF, entry races, updates and ARFM changes in self-refresh, resets in each state, registers
+   * - ``sched.list``
+     - ``chw_hbmc``
+     - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, resets in each
 
 Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
@@ -96,8 +111,11 @@ MRS while a queue is busy, and commit only with the data paths idle.
 Mutants
 -------
 
-Thirty one-line faults are drawn once with shuf, half in control logic, and
-kept in ``dv/mutants/mutants.tsv`` with the test that must catch each. They
+Thirty one-line faults were drawn once with shuf, half in control logic, and
+kept in ``dv/mutants/mutants.tsv`` with the test that must catch each. Later
+draws only add rows: four for the training engine, three for the power-state
+unit, and one each for the AXI port and the read data path after their rows
+7 and 13 left the table because the lines they named were rewritten. They
 are deliberate test bugs, applied to a copy of the repository only.
 ``tools/run_mutants.sh`` runs the rows of the units listed in
 ``dv/mutants/enabled.txt``, which are the units whose own tests pass. A row
@@ -122,11 +140,9 @@ on a heavily loaded machine, and 28 minutes of task time in all.
 Each property is written twice in its ``*_props.sv`` module: once as a
 one-expression assertion for the proof, and once as concurrent SVA under
 the other branch of ``ifdef FORMAL``. The ``*_props_bind.sv`` files bind the
-SVA form into ``chw_refresh`` and ``chw_slot_pack``, but no file list of
-``dv/lists`` includes them yet, so the twenty SVA forms do not run in any
-simulation test. In a trial build of the small top level under Verilator
-with the four files added, all twenty were bound and none failed in the 34
-small top-level tests.
+SVA form into ``chw_refresh`` and ``chw_slot_pack``, and the top-level
+testbench's file list includes them, so the twenty SVA forms run in every
+top-level test.
 
 Coverage
 --------

@@ -128,38 +128,59 @@ pick loop.
 
 ## Known issues
 
-Each line is a check that is unmet, a test that fails, or a part not built.
+Each line is a check that is unmet, a test that fails, or a weakness found by
+a test or a review.
 
-- Random 64 B reads reach about 44% of the activate-limited bound against the
-  90% target (`top_perf_random_small`, `top_perf_random_large`, marked as known
-  failures). No attempt at this target has been made yet.
-- The whole design misses 480 MHz at the slow corner by 95 ps (small) and
-  253 ps (large) in synthesis; the paths are listed above. Place and route
-  (there is no `make pnr` yet), the equivalence check of the routed netlist and
-  the gate-level test have not been run.
-- Training is not built: no WDQS-to-CK alignment and no per-group deskew. The
-  delay codes on `phy_delay` come from the registers. The deskew rule (one
-  direction at a time) is specified and the channel model has separate read and
-  write eyes, but nothing drives them.
-- Power states are not built: no power-down or self-refresh entry. The command
-  path, refresh and the channel model already handle PDE, PDX, SRE and SRX.
-- `make coverage` and `make formal` are not in CI yet. Coverage leaves out
-  the large top-level build, whose C++ takes too long to compile, and the
-  cover points of the test plan are not counted yet.
+- The whole design misses 480 MHz at the slow corner in synthesis, after two
+  rounds of path fixes in the RTL. The best figures are a miss of 97 ps in the
+  small build (441k cells) and 363 ps in the large build (3.47M cells) by the
+  synthesis estimate (`make synth`), measured with the training engine merged
+  but before the power-state unit, the readiness scheduler and the last read
+  path fixes were merged; the final design has not been synthesized. The
+  failing paths are the refresh candidate into the slot packer, queue,
+  reconfiguration and training (over 40 logic levels, which makes synthesis
+  relax the whole clock in the large build), the queue's window and write
+  settle logic, the write data path's read pointer to `phy_wr`, the read
+  route's half queue, the register block's address decode into the error
+  counters, and the AXI read side's ID chain into the ring count (-319 ps
+  before buffering in the large build). Place and route (there is no
+  `make pnr` yet), the equivalence check of the routed netlist and the
+  gate-level test have not been run.
+- `top_train_mix_large` fails (marked as a known failure): with periodic deskew,
+  alignments and updates mixed under saturated traffic, some read sweeps judge
+  every group failing and keep the old codes. No data is lost and no command is
+  illegal. The small build passes.
+- Deskew needs read and write DBI off: with either enabled a request fails at
+  once and periodic sweeps do not run, because DBIac keeps the pattern from
+  toggling the DQ pins.
+- The WDQS-to-CK alignment takes the first Late step after an Early one, so
+  WDQS_SWEEP.LOW must lie on the Early side within half a CK of the edge; a
+  sweep that starts on the Late side of the opposite transition can lock half
+  a CK off.
+- The refresh timer stops for whole controller cycles in self-refresh, so the
+  device can run 1 to 2 CK longer per stay than the controller counts. In
+  REFpb mode every refresh candidate wakes power-down, so its residency is low.
+- Small-build sequential reads fell from about 97% to about 95% of peak with
+  the readiness scheduler, and the seed-2 random-read run of the small build
+  has a thin margin (about 90.6% on one port). A read that conflicts with a
+  stream of row hits under urgent REFpb waits up to about 600 cycles; the
+  specification gives no bound for it.
+- `make coverage` and `make formal` are not in CI, because together they take
+  well over the half hour that CI aims at on this machine. The coverage figure
+  above comes from partial runs made before the training and power-state units
+  were merged, and leaves out the large top-level build, whose C++ takes too
+  long to compile; the test plan's cover points are not counted yet.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
   proved equivalent by eqy.
-- The synthesis lint warns that four table reads in the command path and one
-  in the FIFO can index past their ends; the indexes cannot reach those values,
-  and the command path's checker asserts it, but the tables are not padded.
+- The synthesis lint warns that one read in the FIFO can index past its end;
+  the index cannot reach that value, but the storage is not padded.
 - A partial write to memory that was never written and not filled answers
   SLVERR when the old word is uncorrectable, which is most of the time for
   random power-up content; software must enable the initialization fill or
   write whole 32 B bursts first.
 - The register block's read data on a write returns the old value of the
   register.
-- When several banks need a precharge, the queue takes the lowest bank first,
-  not in rotation, and urgent REFpb holds one bank at a time.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
