@@ -491,7 +491,7 @@ class  name               LAST source [30:28]  LAST detail [27:0]
 11     REFRESH_ALARM      channel              PC [1:0]
 =====  =================  ===================  ==========================================
 
-ERR_COUNT of class c is at 0x200 + 8c (WC, bits [15:0]) and ERR_LAST at 0x204 + 8c (RO). Both reset to 0. A write clears only the counter bytes that PSTRB selects, so a write with PSTRB 0x1 to a count of 0x0123 leaves 0x0100. DERR is logged only while the channel's WDQS_BUSY is low, because during the alignment sweep DERR is the expected result.
+ERR_COUNT of class c is at 0x200 + 8c (WC, bits [15:0]) and ERR_LAST at 0x204 + 8c (RO). Both reset to 0. A write clears only the counter bytes that PSTRB selects, so a write with PSTRB 0x1 to a count of 0x0123 leaves 0x0100. DERR is not logged during a WDQS-to-CK alignment, where it carries the phase detector, nor for frames sent on the sweep codes of a deskew window, where a write off its eye is expected to fail DPAR.
 
 A training failure is reported per PC. KIND is 1 for a WDQS-to-CK alignment, 2 for the write sweep and 3 for the read sweep of a deskew, and GROUPS has bit g set for each group Tg that failed (0 for an alignment). The reports of the ports are taken in port order, so when both PCs of a channel fail in one cycle, the count rises by 2 and LAST holds PC 0. For example, a failed write sweep of groups T0, T2 and T5 on port 7 (channel 3, PC 1) reads 0x30002505 in LAST.
 
