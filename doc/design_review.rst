@@ -251,6 +251,11 @@ RTL was merged.
      - medium
      - Already covered: reconfiguration waits one settle cycle before leaving its blocked state.
      - ``a_quiesce_without_training``, ``a_window_start``; ``train_interlocks``; ``top_train_update_race_*``
+   * - X4
+     - A deskew window starts while its ACT is held off by RAAMMT or an all-bank tRFC, is aborted, and meets the same refresh in the next windows until the sweep is abandoned.
+     - high
+     - A window starts only when its ACT could issue, so bank 0 is below RAAMMT and the PC's all-bank tRFC is over.
+     - ``a_window_start_act_ready``; ``train_refresh_block``; ``top_train_mix_*``
 
 Ordering model
 --------------

@@ -483,7 +483,15 @@ these holds:
   low),
 * refresh has no urgent work on the PC, which means no urgent candidate and no
   bank held for refresh,
+* the window's ACT could issue now, so bank 0 is not at RAAMMT and the tRFC of
+  an all-bank REF or RFM of the PC has passed,
 * no alignment of the channel is pending or running.
+
+The ACT condition matters with a short DESKEW_LENGTH. Without RFM, bank 0 at
+RAAMMT waits for the next REF, and in a quiet PC a REFab is often granted just
+as the gap ends. Either wait can be longer than the window may last, so a
+window started then would be aborted. The next window would meet the same
+refresh, and after four aborts the sweep would be abandoned.
 
 A window first raises ``train_txq_hold`` for the PC. The hold stops the PC's
 queue from picking, like a reconfiguration quiesce, and also keeps the queue's
@@ -505,7 +513,8 @@ whose gap has passed. Power-down can therefore be entered in the gap between
 two windows, and the next window wakes the channel. Refresh that is not urgent
 may still issue during a window, and a REF granted before the window's ACT
 delays it by tRFC. The longest windows of the testbench (about 160 cycles at
-RL 16) are of this kind.
+RL 16) are of this kind. With a shorter DESKEW_LENGTH such a window is aborted
+and its step repeated.
 
 A window never lasts longer than DESKEW_LENGTH cycles from the first cycle of
 the hold to the first cycle without it. Until its last RD is granted, a window

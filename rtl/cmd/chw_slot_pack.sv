@@ -35,6 +35,7 @@ module chw_slot_pack
     input  col_cand_t                    train_pack_col_cand [2],
     output logic                         pack_train_row_grant[2],
     output logic                         pack_train_col_grant[2],
+    output logic                         pack_train_rfc_busy [2],
     input  row_cand_t                    pwr_pack_cand,
     input  logic                         pwr_pack_exit,
     output logic                         pack_pwr_grant,
@@ -470,6 +471,10 @@ module chw_slot_pack
   end
 
   assign pack_chan_busy = chan_busy || (|refresh_busy);
+
+  // tRFC of an all-bank REF or RFM still running, for the start of a deskew window
+  assign pack_train_rfc_busy[0] = (rfc_ready[0] != '1);
+  assign pack_train_rfc_busy[1] = (rfc_ready[1] != '1);
 
   // Encode
   chw_cmd_encode u_encode (

@@ -8,36 +8,38 @@ module chw_train_checker
     input logic                clk,
     input logic                rst_n,
     input train_cfg_t          cfg_train,
-    input map_cfg_t            cfg_map             [2],
+    input map_cfg_t            cfg_map                [2],
     input chan_mode_e          cfg_mode,
     input pwr_state_e          pwr_train_state,
     input logic                recfg_train_block,
-    input logic                refresh_train_urgent[2],
+    input logic                refresh_train_urgent   [2],
+    input logic                refresh_train_act_block[2],
+    input logic                pack_train_rfc_busy    [2],
     input logic                train_recfg_mr8_req,
     input logic                train_recfg_wdqs2ck,
     input logic                train_recfg_active,
     input logic                recfg_train_mr8_ack,
-    input logic                train_txq_hold      [2],
-    input logic                txq_train_idle      [2],
-    input row_cand_t           train_pack_row_cand [2],
-    input logic                pack_train_row_grant[2],
-    input col_cand_t           train_pack_col_cand [2],
-    input logic                pack_train_col_grant[2],
-    input phy_delay_t          csr_delay           [2],
-    input phy_delay_t          train_phy_delay     [2],
-    input train_result_t       train_csr_result    [2],
+    input logic                train_txq_hold         [2],
+    input logic                txq_train_idle         [2],
+    input row_cand_t           train_pack_row_cand    [2],
+    input logic                pack_train_row_grant   [2],
+    input col_cand_t           train_pack_col_cand    [2],
+    input logic                pack_train_col_grant   [2],
+    input phy_delay_t          csr_delay              [2],
+    input phy_delay_t          train_phy_delay        [2],
+    input train_result_t       train_csr_result       [2],
     input logic                align_busy,
     input logic                align_running,
     input logic                align_apply,
     input logic          [2:0] align_run,
-    input train_result_t       align_result        [2],
-    input train_result_t       sweep_result        [2],
+    input train_result_t       align_result           [2],
+    input train_result_t       sweep_result           [2],
     input logic          [1:0] window_open,
     input logic          [1:0] window_apply,
     input logic          [1:0] compare_valid,
     input logic          [1:0] compare_pattern_b,
-    input logic          [1:0] reads_issued        [2],
-    input logic          [1:0] reads_returned      [2]
+    input logic          [1:0] reads_issued           [2],
+    input logic          [1:0] reads_returned         [2]
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -80,6 +82,15 @@ module chw_train_checker
         !refresh_train_urgent[pc] && !align_busy
     ))
     else $error("PC%0d window opened while not allowed", pc);
+
+    // Nor while its ACT is held off by RAAMMT or an all-bank tRFC
+    a_window_start_act_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        window_open[pc]
+    ) |-> $past(
+        !refresh_train_act_block[pc] && !pack_train_rfc_busy[pc]
+    ))
+    else $error("PC%0d window opened with its ACT blocked by refresh", pc);
 
     a_window_power_active :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,37 +231,39 @@ module chw_train_checker
 endmodule
 
 bind chw_train chw_train_checker u_chw_train_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cfg_train           (cfg_train),
-    .cfg_map             (cfg_map),
-    .cfg_mode            (cfg_mode),
-    .pwr_train_state     (pwr_train_state),
-    .recfg_train_block   (recfg_train_block),
-    .refresh_train_urgent(refresh_train_urgent),
-    .train_recfg_mr8_req (train_recfg_mr8_req),
-    .train_recfg_wdqs2ck (train_recfg_wdqs2ck),
-    .train_recfg_active  (train_recfg_active),
-    .recfg_train_mr8_ack (recfg_train_mr8_ack),
-    .train_txq_hold      (train_txq_hold),
-    .txq_train_idle      (txq_train_idle),
-    .train_pack_row_cand (train_pack_row_cand),
-    .pack_train_row_grant(pack_train_row_grant),
-    .train_pack_col_cand (train_pack_col_cand),
-    .pack_train_col_grant(pack_train_col_grant),
-    .csr_delay           (csr_delay),
-    .train_phy_delay     (train_phy_delay),
-    .train_csr_result    (train_csr_result),
-    .align_busy          (align_busy),
-    .align_running       (align_running),
-    .align_apply         (align_apply),
-    .align_run           (align_run),
-    .align_result        (align_result),
-    .sweep_result        (sweep_result),
-    .window_open         (window_open),
-    .window_apply        (window_apply),
-    .compare_valid       (compare_valid),
-    .compare_pattern_b   (compare_pattern_b),
-    .reads_issued        (reads_issued),
-    .reads_returned      (reads_returned)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_train              (cfg_train),
+    .cfg_map                (cfg_map),
+    .cfg_mode               (cfg_mode),
+    .pwr_train_state        (pwr_train_state),
+    .recfg_train_block      (recfg_train_block),
+    .refresh_train_urgent   (refresh_train_urgent),
+    .refresh_train_act_block(refresh_train_act_block),
+    .pack_train_rfc_busy    (pack_train_rfc_busy),
+    .train_recfg_mr8_req    (train_recfg_mr8_req),
+    .train_recfg_wdqs2ck    (train_recfg_wdqs2ck),
+    .train_recfg_active     (train_recfg_active),
+    .recfg_train_mr8_ack    (recfg_train_mr8_ack),
+    .train_txq_hold         (train_txq_hold),
+    .txq_train_idle         (txq_train_idle),
+    .train_pack_row_cand    (train_pack_row_cand),
+    .pack_train_row_grant   (pack_train_row_grant),
+    .train_pack_col_cand    (train_pack_col_cand),
+    .pack_train_col_grant   (pack_train_col_grant),
+    .csr_delay              (csr_delay),
+    .train_phy_delay        (train_phy_delay),
+    .train_csr_result       (train_csr_result),
+    .align_busy             (align_busy),
+    .align_running          (align_running),
+    .align_apply            (align_apply),
+    .align_run              (align_run),
+    .align_result           (align_result),
+    .sweep_result           (sweep_result),
+    .window_open            (window_open),
+    .window_apply           (window_apply),
+    .compare_valid          (compare_valid),
+    .compare_pattern_b      (compare_pattern_b),
+    .reads_issued           (reads_issued),
+    .reads_returned         (reads_returned)
 );

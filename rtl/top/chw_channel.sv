@@ -149,6 +149,7 @@ module chw_channel
   col_cand_t                       train_pack_col_cand          [NUM_PCS];
   logic                            pack_train_row_grant         [NUM_PCS];
   logic                            pack_train_col_grant         [NUM_PCS];
+  logic                            pack_train_rfc_busy          [NUM_PCS];
   logic                            rdp_train_valid              [NUM_PCS];
   qidx_t                           rdp_train_index              [NUM_PCS];
   logic       [BURST_BYTES*8-1:0]  rdp_train_data               [NUM_PCS];
@@ -361,6 +362,7 @@ module chw_channel
       .train_pack_col_cand (train_pack_col_cand),
       .pack_train_row_grant(pack_maint_row_grant),
       .pack_train_col_grant(pack_train_col_grant),
+      .pack_train_rfc_busy (pack_train_rfc_busy),
       .pwr_pack_cand       (pwr_pack_cand),
       .pwr_pack_exit       (pwr_pack_exit),
       .pack_pwr_grant      (pack_pwr_grant),
@@ -471,6 +473,7 @@ module chw_channel
       .pack_train_row_grant (pack_train_row_grant),
       .train_pack_col_cand  (train_pack_col_cand),
       .pack_train_col_grant (pack_train_col_grant),
+      .pack_train_rfc_busy  (pack_train_rfc_busy),
       .pack_bank_open       (pack_bank_open),
       .rdp_train_valid      (rdp_train_valid),
       .rdp_train_index      (rdp_train_index),

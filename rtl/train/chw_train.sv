@@ -53,6 +53,7 @@ module chw_train
     input  logic                      pack_train_row_grant[2],
     output col_cand_t                 train_pack_col_cand [2],
     input  logic                      pack_train_col_grant[2],
+    input  logic                      pack_train_rfc_busy [2],
     input  logic      [MAX_BANKS-1:0] pack_bank_open      [2],
 
     // Training reads, uncorrected and DBI decoded
@@ -177,8 +178,13 @@ module chw_train
     group_mask_t step_pass;
 
     assign deskew_start[pc] = csr_train_deskew_req[pc] || (deskew_init_q[pc] && !align_busy);
+    // A window waits while its ACT could not issue (bank 0 at RAAMMT or the
+    // tRFC of an all-bank refresh). Either can outlast DESKEW_LENGTH, and an
+    // owed refresh comes back between windows, so the step would abort again
+    // and again until the sweep is abandoned.
     assign start_allowed = pwr_active && (cfg_mode == MODE_NORMAL) && !recfg_train_block &&
-        !refresh_train_urgent[pc] && !align_busy;
+        !refresh_train_urgent[pc] && !refresh_train_act_block[pc] && !pack_train_rfc_busy[pc] &&
+        !align_busy;
 
     chw_train_sweep u_sweep (
         .clk          (clk),

@@ -96,6 +96,7 @@ module tb_train #(
   col_cand_t train_pack_col_cand[NUM_PCS];
   logic pack_train_row_grant[NUM_PCS];
   logic pack_train_col_grant[NUM_PCS];
+  logic pack_train_rfc_busy[NUM_PCS];
   logic pack_pwr_grant;
   pc_grants_t pack_pc_grants[NUM_PCS];
   logic [MAX_BANKS-1:0] pack_bank_open[NUM_PCS];
@@ -239,6 +240,7 @@ module tb_train #(
       .train_pack_col_cand (train_pack_col_cand),
       .pack_train_row_grant(pack_train_row_grant),
       .pack_train_col_grant(pack_train_col_grant),
+      .pack_train_rfc_busy (pack_train_rfc_busy),
       .pwr_pack_cand       ('0),
       .pwr_pack_exit       (1'b0),
       .pack_pwr_grant      (pack_pwr_grant),
@@ -380,6 +382,7 @@ module tb_train #(
       .pack_train_row_grant   (pack_train_row_grant),
       .train_pack_col_cand    (train_pack_col_cand),
       .pack_train_col_grant   (pack_train_col_grant),
+      .pack_train_rfc_busy    (pack_train_rfc_busy),
       .pack_bank_open         (pack_bank_open),
       .rdp_train_valid        (rdp_train_valid),
       .rdp_train_index        (rdp_train_index),
@@ -1059,6 +1062,36 @@ module tb_train #(
     check(rfm_grants > 0, "no RFM during the sweep");
   endtask
 
+  // RAA without RFM: every training ACT brings bank 0 to RAAMMT, so each
+  // window follows a REFab and waits out its tRFC, which the window length
+  // cannot hold. The windows must start only once their ACT can issue.
+  task automatic scenario_refresh_block();
+    phy_delay_t start[NUM_PCS];
+    int base;
+    cfg_refresh.raa_enable = 4'b0001;
+    cfg_refresh.level[0]   = '{imt: 8'd2, mmt: 8'd3, dec: 8'd1};
+    u_model.set_refresh_device(cfg_refresh);
+    cfg_train.deskew_low = 8'd0;
+    cfg_train.deskew_high = 8'd63;
+    cfg_train.deskew_step = 8'd8;
+    cfg_train.gap = 16'd0;
+    base = (int'(mr_shadow[0][2]) + 24) / 3 + (int'(mr_shadow[0][1]) + 12) / 3 +
+        (int'(mr_shadow[0][2]) + 84) / 3;
+    cfg_train.length = 12'(base + 30);
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      for (int group = 0; group < DESKEW_GROUPS; group++) set_eyes(pc, group, 10, 30, 24, 50);
+      start[pc] = csr_delay[pc];
+    end
+    initialize();
+    request_deskew(2'b11);
+    wait_idle(2_000_000);
+    report_windows();
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      check(abandoned_after[pc] < 0, $sformatf("PC%0d sweep abandoned behind refresh", pc));
+      check_deskew(pc, start[pc], 0);
+    end
+  endtask
+
   // Steps of zero count as one, and a range that ends at code 255 ends
   task automatic scenario_steps_zero();
     phy_delay_t start[NUM_PCS];
@@ -1387,6 +1420,7 @@ module tb_train #(
       end
       "dbi_refused": scenario_dbi_refused();
       "raa": scenario_raa();
+      "refresh_block": scenario_refresh_block();
       "steps_zero": scenario_steps_zero();
       "wdqs": scenario_wdqs(1'b0);
       "wdqs_noise": scenario_wdqs(1'b1);
