@@ -146,10 +146,6 @@ a test or a review.
   before buffering in the large build). Place and route (there is no
   `make pnr` yet), the equivalence check of the routed netlist and the
   gate-level test have not been run.
-- `top_train_mix_large` fails (marked as a known failure): with periodic deskew,
-  alignments and updates mixed under saturated traffic, some read sweeps judge
-  every group failing and keep the old codes. No data is lost and no command is
-  illegal. The small build passes.
 - Deskew needs read and write DBI off: with either enabled a request fails at
   once and periodic sweeps do not run, because DBIac keeps the pattern from
   toggling the DQ pins.
