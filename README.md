@@ -110,21 +110,15 @@ measured it; the top-level tests print the figure in their log under
 
 | target | requirement | measured | by |
 | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 90.7% to 91.5% per port (large build), 96.8% to 97.4% (small) | `make test TESTS=top_perf_sequential` |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound | 44.8% (large) and 44.4% (small) of 0.16 lines per CK per PC: missed | `make test TESTS=top_perf_random` |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | @SEQ@ | `make test TESTS=top_perf_sequential` |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.3% to 92.6% (small, seed 1), 92.6% to 93.8% (small, seed 2)@RS2@ of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
-| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 18 cycles (large), 26 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
-| clock | 480 MHz (2083 ps) at the ASAP7 slow corner | missed by 95 ps (small build, 408k cells) and 253 ps (large build, 3.3M cells) by the synthesis estimate | `make synth` |
+| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
+| clock | 480 MHz (2083 ps) at the ASAP7 slow corner | missed by 97 ps (small build, 441k cells) and 363 ps (large build, 3.47M cells) by the synthesis estimate, before the last merges (see the known issues) | `make synth` |
+| read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 28 cycles from power-down, 152 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
 | ordering models | no error | 11,553 and 170 states, no error | `make model` |
 | proofs at small sizes | refresh and slot-packing invariants | 13 tasks pass: 5 by induction, 8 bounded at depths 8 to 60 (`dv/formal/*/README.rst`) | `make formal` |
-| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines and 99.5% of branches over the small top level and the unit tests named in `doc/verification.rst` | `make coverage` |
-
-The synthesis figures were taken before the last fixes to the queue and the
-reconfiguration sequencer landed; the worst paths then were the read decoder to
-the reorder-buffer allocation (-454 ps before buffering), the refresh candidate
-into the bank timers (-481 ps before buffering), `s_axi_rready` into the
-reorder-buffer engine (-361 ps before buffering, mostly fan-out), and the queue
-pick loop.
+| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines and 99.5% of branches, from partial runs made before the training and power-state units were merged (the tests are named in `doc/verification.rst`); not measured on this revision | `make coverage` |
 
 ## Known issues
 
