@@ -89,6 +89,8 @@ bank groups and come back to open rows.
 A read line takes a reorder-buffer row when it is split. Rows are allocated in
 AR order one burst at a time, so a long burst waits for rows freed by its own
 earlier beats and cannot deadlock. R returns whole bursts without interleaving.
+R and B leave the port through two-entry skid buffers, so ``s_axi_rready`` and
+``s_axi_bready`` reach only a flop enable and a multiplexer.
 
 A write line is inserted into the queue when its W beat is accepted, together
 with its strobes. The queue names the write-buffer row (the row of an open entry
@@ -339,7 +341,8 @@ predecessors and selecting along the chain.
 The read data path raises read enables at RL, captures bursts with their valids
 and pops the tag pushed at the RD grant; the DRAM returns bursts in command
 order. DBI is decoded from the pin and checked against a mirror of the device's
-DBIac state. DPAR is checked. The RS decoder computes two syndromes and compares
+DBIac state. DPAR is checked. The DBI, DPAR and SEV checks run one cycle behind
+the data and rejoin it at the decoder output, which costs no latency. The RS decoder computes two syndromes and compares
 S1 with S0 times alpha^p for all 34 positions in parallel. Two bursts can
 complete in one cycle, so there are two decode lanes, and completed lines pass a
 two-entry FIFO in front of the reorder buffer's single write port. Tags route
