@@ -110,8 +110,8 @@ measured it; the top-level tests print the figure in their log under
 
 | target | requirement | measured | by |
 | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | @SEQ@ | `make test TESTS=top_perf_sequential` |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.3% to 92.6% (small, seed 1), 92.6% to 93.8% (small, seed 2)@RS2@ of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.8% to 97.0% per port (large build), 94.5% to 94.7% (small) | `make test TESTS=top_perf_sequential` |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.3% to 92.6% (small, seed 1), 92.6% to 93.8% (small, seed 2), 93.3% to 94.1% (large, seed 2) of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
 | clock | 480 MHz (2083 ps) at the ASAP7 slow corner | missed by 97 ps (small build, 441k cells) and 363 ps (large build, 3.47M cells) by the synthesis estimate, before the last merges (see the known issues) | `make synth` |
@@ -151,8 +151,9 @@ a test or a review.
   device can run 1 to 2 CK longer per stay than the controller counts. In
   REFpb mode every refresh candidate wakes power-down, so its residency is low.
 - Small-build sequential reads fell from about 97% to about 95% of peak with
-  the readiness scheduler, and the seed-2 random-read run of the small build
-  has a thin margin (about 90.6% on one port). A read that conflicts with a
+  the readiness scheduler, and the random-read runs of the small build have
+  less margin than the large build's (about 92.3% on one port here, and 90.6%
+  seen in an earlier run of the same test). A read that conflicts with a
   stream of row hits under urgent REFpb waits up to about 600 cycles; the
   specification gives no bound for it.
 - `make coverage` and `make formal` are not in CI, because together they take
