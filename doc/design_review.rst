@@ -51,7 +51,7 @@ Review of the plan
      - During an RL change a deskew window opens the reserved row at the MRS or inside tMOD; during an ARFM change a training ACT leaves RAA at 1 after the drain.
      - high
      - Reconfiguration and training exclude each other per channel, and an ARFM change on every channel; tMRD and tMOD are checked for every source.
-     - ``recfg_train_race``; ``top_train_update_race_*``
+     - ``recfg_train_race``; ``top_train_update_race_*``, ``top_train_arfm_race_*``
    * - R7
      - REFpb to banks 0 to 14 pays 15, a REFab pays 16 and resets the round, and after 10 tREFI the debt reads 8 while the device is 9 refreshes behind.
      - high
