@@ -62,13 +62,19 @@ package chw_dp_pkg;
     logic [SEV_BITS-1:0] sev_code;
   } rd_burst_info_t;
 
-  // Training pattern A: pin p of the 34 (DQ0 to DQ31, then ECC0 and ECC1)
-  // carries (ui + p) & 1, so every pin toggles in every UI. Pattern B is its
-  // inverse.
+  // Training pattern A, the same in every byte of DQ: bits 0 to 3 are high
+  // in UI u when u % 3 is not 0, bits 4 to 7 when u % 3 is 2. Per byte the
+  // data turns over four or eight bits at each UI boundary, so under DBIac
+  // the eight-bit turns move only DBI and the four-bit ones keep its level.
+  // Every DQ pin and the DBI pin of every byte then toggle within the burst
+  // whatever the previous bus state. ECC pin e carries (ui + 32 + e) & 1.
+  // Pattern B is the inverse of A.
   function automatic burst_t train_pattern(input logic inverse);
     burst_t pattern;
     for (int ui = 0; ui < BURST_UI; ui++) begin
-      for (int pin = 0; pin < DQ_BITS; pin++) pattern.dq[ui][pin] = 1'((ui + pin) % 2) ^ inverse;
+      for (int pin = 0; pin < DQ_BITS; pin++) begin
+        pattern.dq[ui][pin] = ((pin % 8 < 4) ? (ui % 3 != 0) : (ui % 3 == 2)) ^ inverse;
+      end
       for (int pin = 0; pin < ECC_BITS; pin++) begin
         pattern.ecc[ui][pin] = 1'((ui + DQ_BITS + pin) % 2) ^ inverse;
       end

@@ -177,11 +177,13 @@ function automatic group_eye_t make_eye(int write_low, int write_high, int read_
   return eye;
 endfunction
 
-// Deskew pattern A on the pins: (UI + pin) & 1, pattern B its inverse
+// Deskew pattern A: every DQ byte 00, 0F, FF repeating over the UI, ECC pins
+// (UI + pin) & 1, pattern B its inverse
 function automatic void deskew_pattern(bit inverse, output logic [BURST_UI*DQ_BITS-1:0] data,
                                        output logic [BURST_UI-1:0][ECC_BITS-1:0] ecc);
+  logic [7:0] byte_value[3] = '{8'h00, 8'h0f, 8'hff};
   for (int u = 0; u < BURST_UI; u++) begin
-    for (int p = 0; p < DQ_BITS; p++) data[DQ_BITS*u+p] = ((u + p) & 1) ^ inverse;
+    for (int p = 0; p < DQ_BITS; p++) data[DQ_BITS*u+p] = byte_value[u%3][p%8] ^ inverse;
     for (int e = 0; e < ECC_BITS; e++) ecc[u][e] = ((u + DQ_BITS + e) & 1) ^ inverse;
   end
 endfunction

@@ -154,8 +154,9 @@ module tb_wdp;
     return grant;
   endfunction
 
-  // A training WR: pattern A (tag half 0) puts (ui + pin) & 1 on DQ pin 0..31
-  // and ECC pin 32..33, pattern B the inverse
+  // A training WR: pattern A (tag half 0) has bytes 00, 0F, FF repeating
+  // over the UI on DQ and (ui + pin) & 1 on ECC pin 32..33, pattern B the
+  // inverse
   function automatic col_grant_t grant_train(input int column_slot);
     col_grant_t grant;
     int start_ck;
@@ -177,7 +178,11 @@ module tb_wdp;
       logic [ECC_BITS-1:0] ecc;
       index = longint'(start_ck) * UI_PER_CK + ui;
       if (expected.exists(index)) $fatal(1, "testbench placed two bursts on UI %0d", index);
-      dq  = (ui % 2 == 0) ? 32'haaaa_aaaa : 32'h5555_5555;
+      case (ui % 3)
+        0: dq = 32'h0000_0000;
+        1: dq = 32'h0f0f_0f0f;
+        default: dq = 32'hffff_ffff;
+      endcase
       ecc = (ui % 2 == 0) ? 2'b10 : 2'b01;
       if (pattern_b) begin
         dq  = ~dq;
