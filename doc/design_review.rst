@@ -257,6 +257,27 @@ RTL was merged.
      - A window starts only when its ACT could issue, so bank 0 is below RAAMMT and the PC's all-bank tRFC is over.
      - ``a_window_start_act_ready``; ``train_refresh_block``; ``top_train_mix_*``
 
+Later training changes
+----------------------
+
+Later changes to training were reviewed in the same way. The rows give the
+cases found then and while the changes were tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR1
+     - The window's next row and column candidates were decoded from its next state, which depends on both grants, so a grant from the slot packer ran through the state logic into the candidate registers.
+     - medium
+     - Both outcomes of each candidate are formed from registered state ahead of the grant, and the grant only selects between them.
+     - every ``train_*`` test; ``a_row_held``, ``a_col_held``, ``a_row_withdrawn`` and ``a_col_withdrawn`` in the training checker
+
 Ordering model
 --------------
 

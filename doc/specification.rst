@@ -506,7 +506,11 @@ Only then are the sweep codes of the step put on the PHY. The window sends
 PREpb to bank 0 (SID 0, BA 0) if it is open, ACT to bank 0 with MAP_TRAIN.ROW,
 WR to column 0 with pattern A, WR to column 1 with pattern B, RD of column 0 and
 RD of column 1, all at the earliest cycles the slot packer allows. The ACT waits
-while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. When the compare
+while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. The window
+offers each command from its candidate registers. Both possible next
+candidates, the one for a grant and the one without, are formed from
+registered state beforehand, and the grant only selects between them, so no
+decision follows the grant within the cycle. When the compare
 results of both reads are in, the window sends PREpb to bank 0 and releases the
 hold, and the register codes return to the PHY in the next cycle.
 ``train_recfg_active`` is high while a window is open, so an update or ARFM

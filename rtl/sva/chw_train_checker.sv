@@ -171,6 +171,22 @@ module chw_train_checker
         train_pack_col_cand[pc].req
     ));
 
+    // A candidate left without a grant is offered again unchanged or
+    // withdrawn, never swapped for another command
+    a_row_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        train_pack_row_cand[pc].valid && !pack_train_row_grant[pc] |=> !train_pack_row_cand[pc].valid
+        || train_pack_row_cand[pc].req == $past(
+        train_pack_row_cand[pc].req
+    ));
+
+    a_col_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        train_pack_col_cand[pc].valid && !pack_train_col_grant[pc] |=> !train_pack_col_cand[pc].valid
+        || train_pack_col_cand[pc] == $past(
+        train_pack_col_cand[pc]
+    ));
+
     // Window length and gap
     int hold_cycles;
     int gap_cycles;

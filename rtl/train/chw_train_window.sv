@@ -162,50 +162,96 @@ module chw_train_window
     endcase
   end
 
-  // Candidates for the next cycle. Every one is withdrawn at its grant and
-  // once the window aborts.
-  row_cand_t row_cand_next;
-  col_cand_t col_cand_next;
+  // Candidates for the next cycle. Both outcomes of this cycle's grants are
+  // worked out from registered state first, and the grants only pick one.
+  // Every candidate is withdrawn at its grant and once the window aborts.
   logic pre_done_next;
   logic act_done_next;
+  logic abort_pending;
+  logic open_stays;
+  logic open_first;
+  logic close_first;
+  logic [2:0] col_step_after;
+  row_cand_t row_first;
+  row_cand_t row_hold;
+  row_cand_t row_after_grant;
+  row_cand_t row_cand_next;
+  col_cand_t col_first;
+  col_cand_t col_hold;
+  col_cand_t col_after_grant;
+  col_cand_t col_after_act;
+  col_cand_t col_cand_next;
 
   assign pre_done_next = pre_done_q || pre_granted;
   assign act_done_next = act_done_q || act_granted;
+  assign abort_pending = deadline_q && !aborted_q;
+  assign open_stays = (state_q == WIN_OPEN) && !abort_pending;
+  assign open_first = (state_q == WIN_HOLD) && !abort_pending && (settle_q == '0) && txq_idle;
+  assign close_first = (state_q == WIN_READS) && (returned_next == issued_q) && act_done_q;
+  assign col_step_after = col_step_q + 3'd1;
 
+  function automatic col_cand_t column_step(input logic [1:0] col_step);
+    column_step = '0;
+    column_step.valid = 1'b1;
+    column_step.req.cmd = col_step[1] ? COL_RD : COL_WR;
+    column_step.req.bank = '0;
+    column_step.req.col = col_t'(col_step[0]);
+    column_step.tag.dest = TAG_TRAIN;
+    column_step.tag.index = qidx_t'(col_step[0]);
+    column_step.tag.half = col_step[0];
+  endfunction
+
+  // Row: PREpb if bank 0 is open, then ACT, and PREpb at the close
   always_comb begin
-    row_cand_next = '0;
-    if (state_next == WIN_OPEN && state_q == WIN_OPEN) begin
-      if (pre_needed_q && !pre_done_next) begin
-        row_cand_next.valid   = 1'b1;
-        row_cand_next.req.cmd = ROW_PREPB;
-      end else if (!act_done_next) begin
-        row_cand_next.valid   = 1'b1;
-        row_cand_next.req.cmd = ROW_ACT;
-        row_cand_next.req.row = train_row;
+    row_first = '0;
+    row_first.valid = 1'b1;
+    row_first.req.cmd = bank_open ? ROW_PREPB : ROW_ACT;
+    row_first.req.row = bank_open ? '0 : train_row;
+
+    row_hold = '0;
+    row_after_grant = '0;
+    unique case (state_q)
+      WIN_HOLD:  if (open_first) row_hold = row_first;
+      WIN_OPEN: begin
+        if (open_stays) begin
+          row_hold = row_cand_q;
+          if (row_cand_q.req.cmd == ROW_PREPB) begin
+            row_after_grant.valid   = 1'b1;
+            row_after_grant.req.cmd = ROW_ACT;
+            row_after_grant.req.row = train_row;
+          end
+        end
       end
-    end else if (state_next == WIN_OPEN) begin
-      // First cycle of the open phase, decided from the bank state now
-      row_cand_next.valid   = 1'b1;
-      row_cand_next.req.cmd = bank_open ? ROW_PREPB : ROW_ACT;
-      row_cand_next.req.row = bank_open ? '0 : train_row;
-    end else if (state_next == WIN_CLOSE && act_done_next && !close_granted) begin
-      row_cand_next.valid   = 1'b1;
-      row_cand_next.req.cmd = ROW_PREPB;
+      WIN_READS: begin
+        if (close_first) begin
+          row_hold.valid   = 1'b1;
+          row_hold.req.cmd = ROW_PREPB;
+        end
+      end
+      WIN_CLOSE: row_hold = row_cand_q;
+      default:   ;
+    endcase
+  end
+
+  assign row_cand_next = row_grant ? row_after_grant : row_hold;
+
+  // Column: WR of both patterns, then RD of both, from the cycle after the ACT
+  always_comb begin
+    col_first = column_step(2'd0);
+    col_hold = '0;
+    col_after_grant = '0;
+    col_after_act = '0;
+    if (open_stays) begin
+      col_hold = col_cand_q;
+      col_after_act = col_first;
+      if (col_step_after != 3'(COL_STEPS)) col_after_grant = column_step(col_step_after[1:0]);
     end
   end
 
   always_comb begin
-    col_cand_next = '0;
-    if (state_next == WIN_OPEN && state_q == WIN_OPEN && act_done_next && apply_q &&
-        col_step_next != 3'(COL_STEPS)) begin
-      col_cand_next.valid = 1'b1;
-      col_cand_next.req.cmd = col_step_next[1] ? COL_RD : COL_WR;
-      col_cand_next.req.bank = '0;
-      col_cand_next.req.col = col_t'(col_step_next[0]);
-      col_cand_next.tag.dest = TAG_TRAIN;
-      col_cand_next.tag.index = qidx_t'(col_step_next[0]);
-      col_cand_next.tag.half = col_step_next[0];
-    end
+    if (col_grant) col_cand_next = col_after_grant;
+    else if (act_granted) col_cand_next = col_after_act;
+    else col_cand_next = col_hold;
   end
 
   // Registers
