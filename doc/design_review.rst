@@ -154,8 +154,8 @@ RTL was merged.
    * - T1
      - The alignment starts on the Late side of the false Late-to-Early transition. A noisy step there reads Early and the next Late, and the code locks about half a CK from the real edge with success reported.
      - high
-     - Not fixed in logic. The specification requires LOW to lie on the Early side within half a CK of the edge, and an edge needs an Early step before it; a first step that reads Late fails. Listed in the README.
-     - ``train_wdqs_noise``; ``top_train_wdqs_fail_*``
+     - A PC steps through Late codes until one reads Early and stops only at the first Late code after it, so it never stops on a Late-to-Early transition. A lone noisy step is outvoted by the DERR majority of the step.
+     - ``train_wdqs_start``, ``train_wdqs_edge_noise``, ``train_wdqs_noise``; ``top_train_wdqs_fail_*``
    * - T2
      - STEP or COARSE of 0, or HIGH at 0xFF with an 8-bit code, never ends a sweep, so the channel stays quiesced.
      - high
@@ -184,8 +184,8 @@ RTL was merged.
    * - T7
      - The alignment rule read both as taking and as failing a first step that reads Late.
      - low
-     - A first step that reads Late is a failure.
-     - ``top_train_wdqs_fail_*``
+     - A first step that reads Late is passed over. A PC fails only when its next code would pass HIGH before it found an edge.
+     - ``train_wdqs_start``; ``top_train_wdqs_fail_*``
    * - T8
      - One code with SETTLE and SAMPLES 0 stops WDQS after 6 pulses, below the chapter's 8.
      - low
@@ -277,6 +277,11 @@ cases found then and while the changes were tested.
      - medium
      - Both outcomes of each candidate are formed from registered state ahead of the grant, and the grant only selects between them.
      - every ``train_*`` test; ``a_row_held``, ``a_col_held``, ``a_row_withdrawn`` and ``a_col_withdrawn`` in the training checker
+   * - TR2
+     - LOW exactly on an Early-to-Late edge, or on the Late side of it: the first step reads Late and the alignment fails, although the range holds an edge.
+     - high
+     - The PC walks through half a CK of Late codes and half a CK of Early ones and stops at the next edge, one CK of codes above the one it started on. A range narrower than one CK of codes plus one STEP can still fail, which the specification states.
+     - ``train_wdqs_start``, ``train_wdqs_start_small``
 
 Ordering model
 --------------

@@ -449,16 +449,25 @@ least 3 plus the PHY's own delay between a code and its DERR (the reset value
 is 8). A step reads Early when more than half of the counted bits are high (2 x
 count > 3 x SAMPLES), and Late otherwise.
 
-A PC finds its edge at the first step that reads Late after at least one step
-that read Early, and the trained code is that first Late code. It therefore
-lies at most one STEP above the device's edge. A PC stops at its edge and keeps
-its code on the PHY while the other PC goes on. A PC fails when its first step
-reads Late or when no step in the range reads Late after an Early one. LOW must
-therefore lie on the Early side of the wanted edge and within half a CK of it,
-because the phase detector also shows a Late-to-Early transition half a CK
-away. For example, with LOW 0, STEP 3 and the device's edge between codes 77
-and 78 (codes up to 77 read Early), the PC reads Early up to code 75 and stops
-at 78.
+The phase detector compares WDQS/2 with CK, so its output repeats with every
+CK of delay. Each Early-to-Late edge has half a CK of codes below it that read
+Early and half a CK above it that read Late, and the Late codes end at a
+Late-to-Early transition half a CK above the edge. A PC therefore steps on
+through codes that read Late until a step reads Early, and finds its edge at
+the first step after that which reads Late. The trained code is that Late code,
+so it lies less than one STEP above an Early-to-Late edge of the device. LOW
+can lie anywhere. A sweep that starts on Late codes crosses the Late-to-Early
+transition first and stops at the next edge, up to one CK of codes above LOW.
+A PC stops at its edge and keeps its code on the PHY while the other PC goes
+on. A PC fails only when it has not found an edge and its next code would pass
+HIGH. A range of one CK of codes plus one STEP thus finds an edge from any LOW.
+
+For example, take a PHY on which one CK is 64 codes and a device whose edges
+lie between codes 77 and 78 and between 141 and 142, so codes 46 to 77 and 110
+to 141 read Early and codes 78 to 109 read Late. With LOW 50 and STEP 3 the PC
+reads Early up to code 77 and stops at 80. With LOW 90 it reads Late up to
+code 108, Early from 111 to 141, and stops at 144. With LOW 90 and HIGH 130 it
+fails after the step at 129.
 
 WDQS runs on both PCs (``wdqs_run`` 3'b111) from the first cycle of the first
 step to the decision cycle of the last, in whole cycles of six pulses, so the

@@ -2,10 +2,12 @@
 // set WDQS2CK, run WDQS on both PCs and step each PC's WDQS code upward. At
 // every step the DERR bits of a number of cycles are counted after a settling
 // time, and the step reads Early when more than half of them are high. A PC
-// stops at the first Late code after an Early one; WDQS runs in whole cycles
-// until both PCs have stopped, so the pulse count is even. Then WDQS2CK is
-// cleared, and after SETTLE more cycles, so that no late DERR sample is taken
-// for an error, the trained codes are reported.
+// walks on through Late codes until it has seen an Early one and stops at the
+// first Late code after that, so any LOW finds an edge; it fails only when
+// the next code would pass HIGH. WDQS runs in whole cycles until both PCs
+// have stopped, so the pulse count is even. Then WDQS2CK is cleared, and
+// after SETTLE more cycles, so that no late DERR sample is taken for an
+// error, the trained codes are reported.
 module chw_train_wdqs
   import chw_pkg::*;
   import chw_train_pkg::*;
@@ -91,8 +93,7 @@ module chw_train_wdqs
       next_code = code_sum_t'(code_q[pc]) + code_sum_t'(step_size);
       code_advance[pc] = next_code[DELAY_CODE_BITS-1:0];
       stop_found[pc] = searching_q[pc] && !early[pc] && early_seen_q[pc];
-      stop_failed[pc] = searching_q[pc] &&
-          ((!early[pc] && !early_seen_q[pc]) || (early[pc] && next_code > code_sum_t'(high)));
+      stop_failed[pc] = searching_q[pc] && !stop_found[pc] && (next_code > code_sum_t'(high));
       searching_next[pc] = searching_q[pc] && !(decide && (stop_found[pc] || stop_failed[pc]));
     end
   end
@@ -173,7 +174,9 @@ module chw_train_wdqs
         for (int pc = 0; pc < 2; pc++) begin
           if (searching_q[pc] && early[pc]) early_seen_q[pc] <= 1'b1;
           if (stop_found[pc]) found_q[pc] <= 1'b1;
-          if (searching_q[pc] && early[pc] && !stop_failed[pc]) code_q[pc] <= code_advance[pc];
+          if (searching_q[pc] && !stop_found[pc] && !stop_failed[pc]) begin
+            code_q[pc] <= code_advance[pc];
+          end
         end
       end
 

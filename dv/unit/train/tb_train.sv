@@ -2,7 +2,9 @@
 // refresh, the reconfiguration lane and both data paths, against the HBM3
 // channel model with an eye per deskew group and a WDQS edge per PC. The
 // queues are a stub that is busy at random and drains under a hold. Expected
-// codes come from a reference sweep over the eyes written here.
+// codes come from a reference sweep over the eyes written here. For the
+// alignment from any start code the testbench drives DERR from a phase
+// detector of its own, which repeats every CK of delay like the device's.
 module tb_train #(
     parameter int SID_BITS = 2
 );
@@ -139,6 +141,12 @@ module tb_train #(
   eye_t write_eye[NUM_PCS][DESKEW_GROUPS];
   eye_t read_eye[NUM_PCS][DESKEW_GROUPS];
   int wdqs_edge[NUM_PCS];
+  // Codes per CK of the testbench's phase detector, 0 for the model's
+  // single edge
+  int wdqs_period;
+  int edge_noise_band;
+  int edge_noise_percent;
+  logic [2:0] detector_derr[NUM_PCS];
   report_t reports[NUM_PCS][$];
   int txq_busy_left[NUM_PCS];
   bit txq_traffic;
@@ -422,15 +430,30 @@ module tb_train #(
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test still running after %0d cycles", cycle);
   end
 
-  // DERR with optional noise between the device and the training engine
+  // DERR with optional noise between the device and the training engine.
+  // With a period set, the testbench's phase detector replaces the model's
+  // in WDQS-to-CK mode, with the model's delay of one registered frame.
+  bit wdqs_mode;
+
+  assign wdqs_mode = u_model.mr_value(8) [3];
+
   always_comb begin
-    for (int pc = 0; pc < NUM_PCS; pc++) phy_derr[pc] = model_derr[pc] ^ derr_noise[pc];
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      phy_derr[pc] = ((wdqs_period != 0) ? detector_derr[pc] : model_derr[pc]) ^ derr_noise[pc];
+    end
   end
 
   always @(posedge clk) begin
     for (int pc = 0; pc < NUM_PCS; pc++) begin
+      int code;
+      int percent;
+      code = int'(train_phy_delay[pc].wdqs_code);
+      percent = (edge_distance(pc, code) <= edge_noise_band) ? edge_noise_percent :
+          derr_noise_percent;
       for (int ck = 0; ck < CK_PER_CYCLE; ck++) begin
-        derr_noise[pc][ck] <= ($urandom_range(0, 99) < derr_noise_percent);
+        derr_noise[pc][ck] <= wdqs_mode && ($urandom_range(0, 99) < percent);
+        detector_derr[pc][ck] <= wdqs_mode && train_phy_delay[pc].wdqs_run[ck] &&
+            detector_early(pc, code);
       end
     end
   end
@@ -681,16 +704,45 @@ module tb_train #(
     end
   endfunction
 
-  // First code of the grid that reads Late after an Early one
+  // Phase detector: Early below each Early-to-Late edge for half a CK of
+  // codes, Late above it for the other half
+  function automatic int positive_mod(int value, int modulus);
+    int result = value % modulus;
+    return (result < 0) ? result + modulus : result;
+  endfunction
+
+  function automatic bit detector_early(int pc, int code);
+    if (wdqs_period == 0) return code < wdqs_edge[pc];
+    return positive_mod(code - wdqs_edge[pc], wdqs_period) >= wdqs_period / 2;
+  endfunction
+
+  // Codes to the nearest transition of either kind
+  function automatic int edge_distance(int pc, int code);
+    int offset;
+    if (wdqs_period == 0) return (code > wdqs_edge[pc]) ? code - wdqs_edge[pc] : wdqs_edge[pc] - code;
+    offset = positive_mod(code - wdqs_edge[pc], wdqs_period / 2);
+    return (offset < wdqs_period / 4) ? offset : wdqs_period / 2 - offset;
+  endfunction
+
+  // Codes to the nearest Early-to-Late edge
+  function automatic int rising_distance(int pc, int code);
+    int offset;
+    if (wdqs_period == 0) return (code > wdqs_edge[pc]) ? code - wdqs_edge[pc] : wdqs_edge[pc] - code;
+    offset = positive_mod(code - wdqs_edge[pc], wdqs_period);
+    return (offset < wdqs_period / 2) ? offset : wdqs_period - offset;
+  endfunction
+
+  // The alignment rule over the detector: walk through Late codes until an
+  // Early one, stop at the first Late code after it, fail past HIGH
   function automatic int reference_wdqs(input int pc, output bit found);
     int step = (cfg_train.wdqs_step == 0) ? 1 : int'(cfg_train.wdqs_step);
     bit early_seen = 1'b0;
     found = 1'b0;
     for (int code = int'(cfg_train.wdqs_low); code <= int'(cfg_train.wdqs_high); code += step) begin
-      if (code < wdqs_edge[pc]) begin
+      if (detector_early(pc, code)) begin
         early_seen = 1'b1;
-      end else begin
-        found = early_seen;
+      end else if (early_seen) begin
+        found = 1'b1;
         return code;
       end
     end
@@ -751,6 +803,9 @@ module tb_train #(
     power_states = 1'b0;
     txq_traffic = 1'b1;
     derr_noise_percent = 0;
+    wdqs_period = 0;
+    edge_noise_band = -1;
+    edge_noise_percent = 0;
     u_model.set_write_eye_stuck(1'b1);
   endtask
 
@@ -807,6 +862,7 @@ module tb_train #(
   endtask
 
   task automatic request_wdqs();
+    u_model.wdqs_count_clear();
     wdqs_req = 1'b1;
     step();
     wdqs_req = 1'b0;
@@ -916,6 +972,35 @@ module tb_train #(
           "PC%0d WDQS code %0d, expected %0d", pc, csr_delay[pc].wdqs_code, found ? code : old_code
           ));
     check(train_csr_status.wdqs_fail[pc] == !found, $sformatf("PC%0d WDQS_FAIL", pc));
+    check(u_model.wdqs_pulse_count(pc) % 2 == 0, $sformatf(
+          "PC%0d: %0d WDQS pulses in the mode", pc, u_model.wdqs_pulse_count(pc)));
+    if (found) begin
+      int step = (cfg_train.wdqs_step == 0) ? 1 : int'(cfg_train.wdqs_step);
+      check(rising_distance(pc, int'(csr_delay[pc].wdqs_code)) < step, $sformatf(
+            "PC%0d WDQS code %0d more than a step from an Early-to-Late edge",
+            pc,
+            csr_delay[pc].wdqs_code
+            ));
+    end
+  endtask
+
+  // With noise near the edge only the distance is checked: the trained code
+  // lies within one step of an Early-to-Late edge
+  task automatic check_wdqs_near(int pc, int first_report);
+    int step = (cfg_train.wdqs_step == 0) ? 1 : int'(cfg_train.wdqs_step);
+    int loads = 0;
+    for (int i = first_report; i < reports[pc].size(); i++) begin
+      if (reports[pc][i].result.load_wdqs) loads++;
+    end
+    check(loads == 1 && !train_csr_status.wdqs_fail[pc], $sformatf(
+          "PC%0d: %0d loads, WDQS_FAIL %b", pc, loads, train_csr_status.wdqs_fail[pc]));
+    check(rising_distance(pc, int'(csr_delay[pc].wdqs_code)) <= step, $sformatf(
+          "PC%0d WDQS code %0d more than a step from an Early-to-Late edge",
+          pc,
+          csr_delay[pc].wdqs_code
+          ));
+    check(u_model.wdqs_pulse_count(pc) % 2 == 0, $sformatf(
+          "PC%0d: %0d WDQS pulses in the mode", pc, u_model.wdqs_pulse_count(pc)));
   endtask
 
   // Random eyes, each group's eye somewhere in the sweep range or missing it
@@ -1351,6 +1436,66 @@ module tb_train #(
     end
   endtask
 
+  // Alignment from any start code against a detector that repeats every CK
+  // (64 codes): LOW on the Late side of the edge, on the Late side of the
+  // Late-to-Early transition below it, exactly at the edge, on the Early side,
+  // and ranges without an edge
+  task automatic scenario_wdqs_start();
+    // Each PC's edge as an offset from LOW, and HIGH - LOW, per round
+    int edge_offset[6][NUM_PCS] = '{
+        '{-5, 37},  // Late side of the edge, Late side of the transition below it
+        '{0, 10},  // exactly at the edge, Early side
+        '{-5, 25},  // only Late codes in range, only Early codes in range
+        '{33, -31},  // one code below the transition, one code below the Early half
+        '{-1, 1},
+        '{20, 60}  // found, and an edge beyond HIGH
+    };
+    int high_span[6] = '{120, 100, 20, 100, 95, 50};
+    wdqs_period = 64;
+    initialize();
+    for (int round = 0; round < 6; round++) begin
+      int old_code[NUM_PCS];
+      int low = $urandom_range(64, 100);
+      cfg_train.wdqs_step = 8'($urandom_range(1, 4));
+      cfg_train.wdqs_low  = 8'(low);
+      cfg_train.wdqs_high = 8'(low + high_span[round]);
+      for (int pc = 0; pc < NUM_PCS; pc++) begin
+        set_wdqs_edge(pc, low + edge_offset[round][pc]);
+        csr_delay[pc].wdqs_code = 8'($urandom);
+        old_code[pc] = int'(csr_delay[pc].wdqs_code);
+        reports[pc].delete();
+        $display("round %0d PC%0d: LOW %0d HIGH %0d STEP %0d, edge %0d", round, pc, low,
+                 cfg_train.wdqs_high, cfg_train.wdqs_step, wdqs_edge[pc]);
+      end
+      request_wdqs();
+      wait_idle(400_000);
+      for (int pc = 0; pc < NUM_PCS; pc++) check_wdqs(pc, old_code[pc], 0);
+      check(recfg_mode[0] == MODE_NORMAL, "channel back in the normal mode");
+    end
+  endtask
+
+  // A quarter of the DERR bits flip within four codes of every transition,
+  // and the majority filter must still stop each PC within a step of an edge
+  task automatic scenario_wdqs_edge_noise();
+    wdqs_period = 64;
+    edge_noise_band = 4;
+    edge_noise_percent = 25;
+    cfg_train.samples = 8'd16;
+    initialize();
+    for (int round = 0; round < 4; round++) begin
+      cfg_train.wdqs_low  = 8'($urandom_range(0, 40));
+      cfg_train.wdqs_high = 8'hff;
+      cfg_train.wdqs_step = 8'($urandom_range(1, 3));
+      for (int pc = 0; pc < NUM_PCS; pc++) begin
+        set_wdqs_edge(pc, int'(cfg_train.wdqs_low) + $urandom_range(0, 63));
+        reports[pc].delete();
+      end
+      request_wdqs();
+      wait_idle(400_000);
+      for (int pc = 0; pc < NUM_PCS; pc++) check_wdqs_near(pc, 0);
+    end
+  endtask
+
   // Power states and reconfiguration around the windows: windows wait for
   // the active state, and a timing update waits for an open window
   task automatic scenario_interlocks();
@@ -1424,6 +1569,8 @@ module tb_train #(
       "steps_zero": scenario_steps_zero();
       "wdqs": scenario_wdqs(1'b0);
       "wdqs_noise": scenario_wdqs(1'b1);
+      "wdqs_start": scenario_wdqs_start();
+      "wdqs_edge_noise": scenario_wdqs_edge_noise();
       "limits": scenario_limits();
       "requests": scenario_requests();
       "reset": scenario_reset();
