@@ -169,8 +169,8 @@ RTL was merged.
    * - T4
      - With DBIac on, patterns A and B put constant levels on the DQ pins and only the DBI pins toggle, so groups are centred on other groups' eyes.
      - high
-     - Deskew requires read and write DBI off. A request with DBI on fails at once and periodic sweeps do not start. Listed in the README.
-     - ``train_dbi_refused``
+     - The patterns change four or eight bits of each byte per UI, so under DBIac every DQ pin and every DBI pin toggles in every burst. A DBI direction that is on is swept in two passes (rows TR3 and TR4).
+     - ``train_eye_example_rdbi``, ``train_eye_example_wdbi``, ``train_eye_example_dbi`` (the testbench checks the toggles of every training burst)
    * - T5
      - Sweep codes reach the PHY while the PC's last host write and read bursts are still on the pins, so the write is stored wrong and the read is poisoned.
      - high
@@ -282,6 +282,21 @@ cases found then and while the changes were tested.
      - high
      - The PC walks through half a CK of Late codes and half a CK of Early ones and stops at the next edge, one CK of codes above the one it started on. A range narrower than one CK of codes plus one STEP can still fail, which the specification states.
      - ``train_wdqs_start``, ``train_wdqs_start_small``
+   * - TR3
+     - Read DBI on, DBI0 samples late while the DQ pins of T0 to T2 are on their eyes. DBI0 inverts byte 0 after decode, so in one sweep over all groups T0 and T1 fail wherever T2's DBI pin fails and centre on the overlap of their eye with DBI0's.
+     - high
+     - With DBI on in a direction, T0, T1, T3 and T4 are swept first with T2 and T5 held at their pairs, then T2 and T5 alone.
+     - ``train_dbi_pin``, ``train_dbi_pin_rdbi_small``
+   * - TR4
+     - Write DBI on and T2's write code off its eye: DBI0 received wrong stores byte 0 uninverted, and T0 and T1 fail with it. The same coupling in the coarse grid could make T2 wait for T0 and T1.
+     - medium
+     - T2 and T5 are judged on their own DQ pins only, which a wrong DBI sample of their bytes always reaches; the write sweep is split as in TR3.
+     - ``train_eye_example_wdbi``, ``train_groups_dbi``
+   * - TR5
+     - Read DBI on, every group of a byte off its read eye: the channel model inverts DQ and DBI of the byte together, the decode undoes both, and the grid takes a pair off the read eye. A real late or early sample cannot cancel in this way.
+     - medium
+     - Verification only. The unit testbench receives every pin of an off-eye group low on reads, as the model already does for writes. Top-level tests with read DBI on need the same from the channel model.
+     - ``train_eye_example_rdbi``, ``train_dbi_pin``
 
 Ordering model
 --------------

@@ -548,20 +548,31 @@ abandon the sweep. At RL 16 and WL 8 the reserve is 100 CK and a whole window
 with an idle queue takes about 40 cycles, so DESKEW_LENGTH should be at least
 about 60 cycles there. The reset value of 256 leaves ample room.
 
-Pattern A puts (u + p) & 1 on pin p in UI u, where pins 0 to 31 are DQ0 to
-DQ31 and pins 32 and 33 are ECC0 and ECC1. Pattern B is its inverse. Every pin
-toggles in every UI. A training write carries the pattern's ECC bits on the
-ECC pins when host ECC is on and drives them low otherwise, and DPAR follows
-MR0. Training reads are decoded without ECC correction, and ``chw_rdp``
-returns their data and ECC bits on ``rdp_train_data`` and ``rdp_train_ecc``.
-No read event (ECC, DPAR, DBI, SEV) of a training read is logged, and no DERR
-of a frame sent on sweep codes is logged either (the mask runs from three
-cycles after the codes are applied to three cycles after the release).
+Pattern A is the same in every DQ byte. In UI u, bits 0 to 3 of each byte are
+high when u % 3 is not 0 and bits 4 to 7 when u % 3 is 2, so the bytes run 00,
+0F, FF, 00, 0F, FF, 00, 0F. ECC pin e carries (u + 32 + e) & 1. Pattern B is
+the inverse of A. We chose it for DBIac, which inverts a byte when more than
+four of its bits change, or exactly four with DBI high before. From one UI to
+the next a byte of the pattern changes either four bits, which leaves DBI at
+its level, or all eight, which moves only DBI. Whatever the state the bus was
+left in, every DQ pin and the DBI pin of every byte toggle at least once
+within each burst, in both directions and with DBI on or off. The first eight
+UI of the read of pattern A from a cleared DBIac state, for example, are 00,
+0F, FF, FF, F0, 00, 00, 0F with DBI 0, 0, 0, 1, 1, 1, 0, 0.
+
+A training write carries the pattern's ECC bits on the ECC pins when host ECC
+is on and drives them low otherwise. DBIac and DPAR follow MR0 as for host
+writes. Training reads are decoded without ECC correction, and ``chw_rdp``
+returns their DBI-decoded data and ECC bits on ``rdp_train_data`` and
+``rdp_train_ecc``. No read event (ECC, DPAR, DBI, SEV) of a training read is
+logged, and no DERR of a frame sent on sweep codes is logged either (the mask
+runs from three cycles after the codes are applied to three cycles after the
+release).
 
 A group passes a window when every bit of its DQ pins, and with host ECC on
-every bit of its ECC pins, matches the pattern in both bursts. The groups follow
-Tables 38 and 39 of the HBM3 operations chapter, which give the same DQ and ECC
-pins for reads and writes.
+every bit of its ECC pins, matches the pattern in both bursts after DBI
+decode. The groups follow Tables 38 and 39 of the HBM3 operations chapter,
+which give the same pins for reads and writes.
 
 .. list-table::
    :header-rows: 1
@@ -569,27 +580,41 @@ pins for reads and writes.
    * - Group
      - DQ pins of the PC
      - ECC pins
+     - DBI pins
    * - T0
      - DQ0-2, DQ8-10
      - ECC0, ECC1
+     -
    * - T1
      - DQ3-4, DQ11-12
+     -
      -
    * - T2
      - DQ5-7, DQ13-15
      -
+     - DBI0, DBI1
    * - T3
      - DQ16-18, DQ24-26
+     -
      -
    * - T4
      - DQ19-20, DQ27-28
      -
+     -
    * - T5
      - DQ21-23, DQ29-31
      -
+     - DBI2, DBI3
 
-DBI, DPAR, SEV, RD and RDQS pins are not compared. They share their group's
-clock path and take its codes.
+DPAR, SEV, RD and RDQS pins are not compared. They share their group's clock
+path and take its codes. The DBI pins are not compared on their own either,
+but with DBI on they still fail their group. A DBI pin sampled wrong inverts
+its whole byte in that UI after decode, and that byte holds DQ pins of the DBI
+pin's own group (DQ5-7 for DBI0), whose bits then mismatch. Because every pin
+toggles within the burst, a sample a UI early or late on any single pin of a
+group, the DBI pin included, fails that group. The same wrong DBI sample also
+fails the other groups of the byte (T0 and T1 for DBI0 and DBI1, T3 and T4 for
+DBI2 and DBI3), which the sweep below allows for.
 
 Deskew sweep
 ~~~~~~~~~~~~
@@ -605,12 +630,13 @@ DESKEW_BUSY is set is dropped. DESKEW_BUSY is set from the request until the
 cycle of the last report, and from initialization while a sweep at
 initialization waits for the alignment.
 
-A sweep needs MAP_TRAIN.EN of its port, and read and write DBI off (MR0 OP0 and
-OP1 clear). With DBI on, a failing DBI pin inverts its whole byte, so the
-groups of a byte cannot be told apart, and DBIac turns the toggling pattern
-into static levels. Without either condition a request fails at once: no
-window opens, TRAIN_FAIL is logged with KIND 2 and GROUPS 0, no code is loaded
-and DESKEW_FAIL is set. Periodic sweeps do not start then.
+A sweep needs MAP_TRAIN.EN of its port. Without it a request fails at once:
+no window opens, TRAIN_FAIL is logged with KIND 2 and GROUPS 0, no code is
+loaded and DESKEW_FAIL is set. Periodic sweeps do not start then. Read and
+write DBI (MR0 OP0 and OP1) may be on or off, and a sweep takes them as they
+are when it starts. An update that changes them while a sweep runs takes
+effect on the pins at once but changes the sweep's passes only from its next
+start.
 
 The sweep uses DESKEW_SWEEP.LOW, HIGH, STEP and COARSE, where a STEP or COARSE
 of 0 counts as 1 and sums carry past 255 as for the alignment.
@@ -627,6 +653,20 @@ of 0 counts as 1 and sums carry past 255 as for the alignment.
 4. The read sweep gives every group the read code c over the same range, with
    the write code of each group at its new centre. The read centre follows in
    the same way.
+
+With write DBI on, the write sweep runs twice over the range. The first pass
+sweeps T0, T1, T3 and T4 while T2 and T5 stay at the write and read codes of
+their pairs, so the DBI pins are sampled right and only a group's own pins
+decide its result. The second pass then sweeps T2 and T5 while the other groups
+stay at their pairs. Each group's centre comes from its own pass. With read
+DBI on, the read sweep runs twice in the same way, with the groups that are
+not swept at their write centres and the read codes of their pairs. A group
+without a pair is held at the codes the registers held at the start. One pass
+over the range cannot serve, because every group is then swept together with
+the DBI group of its bytes, and T0, T1, T3 and T4 would centre on the overlap
+of their own eye with that of T2 or T5. The coarse grid has the same coupling,
+so T0 and T1 find a pair only where T2 passes too (T3 and T4 likewise with
+T5), which still makes it a passing pair for each of them.
 
 If LOW is above HIGH, the sweep ends after step 1 with every group failed.
 A group fails the write sweep when it has no pair or never passes step 3, and
@@ -646,7 +686,11 @@ group, codes 0/0 in the registers, LOW 0, HIGH 255, STEP 1 and COARSE 16. Step
 1 fails. The grid tries (0, 0) to (0, 240) and (16, 0) and (16, 16) without a
 pass and stops at (16, 32). The write sweep passes from 10 to 30, so the write
 centre is 20, and the read sweep at write code 20 passes from 24 to 50, so the
-read centre is 37. The sweep takes 1 + 19 + 256 + 256 = 532 windows.
+read centre is 37. The sweep takes 1 + 19 + 256 + 256 = 532 windows, or
+1 + 19 + 512 + 512 = 1044 windows with read and write DBI on. If the DBI0 pin
+alone reads only from code 34 to 50 with read DBI on, the grid stops at
+(16, 48), because T0, T1 and T2 fail at (16, 32). The read centres are then 37
+for T0, T1, T3, T4 and T5, and 42 for T2.
 
 Training at initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

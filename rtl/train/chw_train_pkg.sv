@@ -50,6 +50,10 @@ package chw_train_pkg;
     2'b00, 2'b00, 2'b00, 2'b00, 2'b00, 2'b11
   };
 
+  // Groups that carry the DBI pins: T2 has DBI0 and DBI1, T5 DBI2 and DBI3.
+  // With DBI on, each one's timing reaches every bit of its two bytes.
+  localparam group_mask_t DBI_GROUPS = 6'b100100;
+
   typedef enum logic [2:0] {
     WIN_IDLE,
     WIN_HOLD,
@@ -63,7 +67,9 @@ package chw_train_pkg;
     SWEEP_CHECK,
     SWEEP_COARSE,
     SWEEP_WRITE,
+    SWEEP_WRITE_DBI,
     SWEEP_READ,
+    SWEEP_READ_DBI,
     SWEEP_REPORT
   } sweep_phase_e;
 

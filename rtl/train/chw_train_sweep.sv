@@ -3,10 +3,12 @@
 // passing pair for each group. Then the write code is swept with each
 // group's read code held at its pair, and the read code with the write codes
 // at their new centres. Each step is one window; the centre of a group's eye
-// is (first pass + last pass) >> 1. We report once at the end: the codes of
-// the groups that passed both sweeps are loaded, the others are reported
-// failed and keep the codes the registers hold. A sweep needs the training
-// row and DBI off on both directions, or it fails at once.
+// is (first pass + last pass) >> 1. With DBI on in a direction, a wrong DBI
+// sample inverts its whole byte, so that direction is swept twice: first T0,
+// T1, T3 and T4 with T2 and T5 held at their pairs, then T2 and T5. We report
+// once at the end: the codes of the groups that passed both sweeps are
+// loaded, the others are reported failed and keep the codes the registers
+// hold. A sweep needs the training row, or it fails at once.
 module chw_train_sweep
   import chw_pkg::*;
   import chw_train_pkg::*;
@@ -21,7 +23,8 @@ module chw_train_sweep
     input logic [DELAY_CODE_BITS-1:0] coarse,
     input logic [               23:0] interval,
     input logic                       row_enable,
-    input logic                       dbi_enable,
+    input logic                       wr_dbi,
+    input logic                       rd_dbi,
 
     // Starts and reports
     input logic       start_request,
@@ -75,7 +78,10 @@ module chw_train_sweep
   logic [DELAY_CODE_BITS-1:0] inner_q;
   logic [DELAY_CODE_BITS-1:0] code_q;
   group_mask_t have_pair_q;
+  group_codes_t pair_wr_q;
   group_codes_t pair_rd_q;
+  logic wr_dbi_q;
+  logic rd_dbi_q;
   group_mask_t seen_q;
   group_codes_t first_q;
   group_codes_t last_q;
@@ -107,9 +113,7 @@ module chw_train_sweep
 
   logic runnable;
 
-  // With DBI a failing DBI pin inverts its whole byte, so the groups of a
-  // byte cannot be told apart
-  assign runnable = row_enable && !dbi_enable;
+  assign runnable = row_enable;
   assign start = (phase_q == SWEEP_IDLE) && (start_request || periodic_due_q);
 
   // Step arithmetic
@@ -141,10 +145,31 @@ module chw_train_sweep
   assign abandon  = step_done && step_aborted && (aborts_q == ABORT_BITS'(MAX_ABORTS - 1));
   assign new_pair = step_pass & ~have_pair_q;
 
+  // Groups on the swept code in each pass
+  group_mask_t swept;
+  logic write_pass;
+  logic read_pass;
+  logic write_last_pass;
+  logic read_last_pass;
+
+  assign write_pass = phase_q inside {SWEEP_WRITE, SWEEP_WRITE_DBI};
+  assign read_pass = phase_q inside {SWEEP_READ, SWEEP_READ_DBI};
+  assign write_last_pass = (phase_q == SWEEP_WRITE_DBI) || (phase_q == SWEEP_WRITE && !wr_dbi_q);
+  assign read_last_pass = (phase_q == SWEEP_READ_DBI) || (phase_q == SWEEP_READ && !rd_dbi_q);
+
+  always_comb begin
+    unique case (phase_q)
+      SWEEP_WRITE: swept = wr_dbi_q ? ~DBI_GROUPS : '1;
+      SWEEP_READ: swept = rd_dbi_q ? ~DBI_GROUPS : '1;
+      SWEEP_WRITE_DBI, SWEEP_READ_DBI: swept = DBI_GROUPS;
+      default: swept = '0;
+    endcase
+  end
+
   always_comb begin
     counted = '0;
-    if (phase_q == SWEEP_WRITE) counted = step_pass & have_pair_q;
-    if (phase_q == SWEEP_READ) counted = step_pass & wr_ok_q;
+    if (write_pass) counted = step_pass & have_pair_q & swept;
+    if (read_pass) counted = step_pass & wr_ok_q & swept;
     for (int group = 0; group < DESKEW_GROUPS; group++) begin
       first_d[group] = (counted[group] && !seen_q[group]) ? code_q : first_q[group];
       last_d[group] = counted[group] ? code_q : last_q[group];
@@ -178,9 +203,17 @@ module chw_train_sweep
       end
       SWEEP_WRITE: begin
         if (abandon) phase_next = SWEEP_REPORT;
+        else if (evaluate && code_last) phase_next = wr_dbi_q ? SWEEP_WRITE_DBI : SWEEP_READ;
+      end
+      SWEEP_WRITE_DBI: begin
+        if (abandon) phase_next = SWEEP_REPORT;
         else if (evaluate && code_last) phase_next = SWEEP_READ;
       end
       SWEEP_READ: begin
+        if (abandon) phase_next = SWEEP_REPORT;
+        else if (evaluate && code_last) phase_next = rd_dbi_q ? SWEEP_READ_DBI : SWEEP_REPORT;
+      end
+      SWEEP_READ_DBI: begin
         if (abandon || (evaluate && code_last)) phase_next = SWEEP_REPORT;
       end
       SWEEP_REPORT: begin
@@ -244,7 +277,10 @@ module chw_train_sweep
       inner_q <= '0;
       code_q <= '0;
       have_pair_q <= '0;
+      pair_wr_q <= '0;
       pair_rd_q <= '0;
+      wr_dbi_q <= 1'b0;
+      rd_dbi_q <= 1'b0;
       seen_q <= '0;
       first_q <= '0;
       last_q <= '0;
@@ -278,6 +314,8 @@ module chw_train_sweep
         report_second_q <= 1'b0;
         outer_q <= low;
         inner_q <= low;
+        wr_dbi_q <= wr_dbi;
+        rd_dbi_q <= rd_dbi;
       end
 
       // Aborted windows repeat their step
@@ -287,12 +325,13 @@ module chw_train_sweep
       end
       if (abandon) begin
         abandoned_q <= 1'b1;
-        abandon_kind_q <= (phase_q == SWEEP_READ) ? TRAIN_KIND_READ : TRAIN_KIND_WRITE;
+        abandon_kind_q <= read_pass ? TRAIN_KIND_READ : TRAIN_KIND_WRITE;
       end
 
       // Current codes pass everywhere
       if (phase_q == SWEEP_CHECK && evaluate && step_pass == '1) begin
         have_pair_q <= '1;
+        pair_wr_q   <= start_wr_q;
         pair_rd_q   <= start_rd_q;
       end
 
@@ -300,7 +339,10 @@ module chw_train_sweep
       if (phase_q == SWEEP_COARSE && evaluate) begin
         have_pair_q <= have_pair_q | new_pair;
         for (int group = 0; group < DESKEW_GROUPS; group++) begin
-          if (new_pair[group]) pair_rd_q[group] <= inner_q;
+          if (new_pair[group]) begin
+            pair_wr_q[group] <= outer_q;
+            pair_rd_q[group] <= inner_q;
+          end
         end
         if (inner_last) begin
           inner_q <= low;
@@ -311,23 +353,28 @@ module chw_train_sweep
       end
 
       // Write and read sweeps
-      if ((phase_q == SWEEP_WRITE || phase_q == SWEEP_READ) && evaluate) begin
+      if ((write_pass || read_pass) && evaluate) begin
         seen_q  <= seen_d;
         first_q <= first_d;
         last_q  <= last_d;
         code_q  <= code_next[DELAY_CODE_BITS-1:0];
       end
-      if (phase_q == SWEEP_WRITE && evaluate && code_last) begin
+      if (write_last_pass && evaluate && code_last) begin
         wr_ok_q <= have_pair_q & seen_d;
         centre_wr_q <= centre_d;
       end
-      if (phase_q == SWEEP_READ && evaluate && code_last) begin
+      if (read_last_pass && evaluate && code_last) begin
         rd_ok_q <= wr_ok_q & seen_d;
         centre_rd_q <= centre_d;
       end
-      if ((phase_next == SWEEP_WRITE || phase_next == SWEEP_READ) && phase_next != phase_q) begin
-        code_q <= low;
-        seen_q <= '0;
+
+      // Each pass starts at LOW, and the DBI passes keep the first pass's
+      // groups
+      if (phase_next != phase_q) begin
+        if (phase_next inside {SWEEP_WRITE, SWEEP_WRITE_DBI, SWEEP_READ, SWEEP_READ_DBI}) begin
+          code_q <= low;
+        end
+        if (phase_next inside {SWEEP_WRITE, SWEEP_READ}) seen_q <= '0;
       end
 
       // End of the sweep
@@ -344,32 +391,36 @@ module chw_train_sweep
     end
   end
 
-  // Window codes of the current step
+  // Window codes of the current step. Groups off the swept code stay at
+  // their pair, or at the start codes without one.
   always_comb begin
     step_wr_code = start_wr_q;
     step_rd_code = start_rd_q;
-    unique case (phase_q)
-      SWEEP_COARSE: begin
-        step_wr_code = {DESKEW_GROUPS{outer_q}};
-        step_rd_code = {DESKEW_GROUPS{inner_q}};
-      end
-      SWEEP_WRITE: begin
-        for (int group = 0; group < DESKEW_GROUPS; group++) begin
-          step_wr_code[group] = code_q;
-          if (have_pair_q[group]) step_rd_code[group] = pair_rd_q[group];
+    for (int group = 0; group < DESKEW_GROUPS; group++) begin
+      unique case (phase_q)
+        SWEEP_COARSE: begin
+          step_wr_code[group] = outer_q;
+          step_rd_code[group] = inner_q;
         end
-      end
-      SWEEP_READ: begin
-        for (int group = 0; group < DESKEW_GROUPS; group++) begin
+        SWEEP_WRITE, SWEEP_WRITE_DBI: begin
+          if (have_pair_q[group]) begin
+            step_wr_code[group] = pair_wr_q[group];
+            step_rd_code[group] = pair_rd_q[group];
+          end
+          if (swept[group]) step_wr_code[group] = code_q;
+        end
+        SWEEP_READ, SWEEP_READ_DBI: begin
           if (wr_ok_q[group]) step_wr_code[group] = centre_wr_q[group];
-          step_rd_code[group] = code_q;
+          if (have_pair_q[group]) step_rd_code[group] = pair_rd_q[group];
+          if (swept[group]) step_rd_code[group] = code_q;
         end
-      end
-      default: ;
-    endcase
+        default: ;
+      endcase
+    end
   end
 
-  assign step_req = phase_q inside {SWEEP_CHECK, SWEEP_COARSE, SWEEP_WRITE, SWEEP_READ};
+  assign step_req = phase_q inside {SWEEP_CHECK, SWEEP_COARSE, SWEEP_WRITE, SWEEP_WRITE_DBI,
+      SWEEP_READ, SWEEP_READ_DBI};
   // Busy until the report has gone out, so the loaded codes are in place
   // when software sees the sweep end
   assign busy = (phase_q != SWEEP_IDLE) || result_q.load_wr || result_q.fail;

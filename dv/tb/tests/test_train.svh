@@ -1075,7 +1075,8 @@ task automatic test_train_deskew_groups();
   wait_idle(100_000);
 endtask
 
-// A closed eye, a port without a reserved row, and windows too short to finish
+// A closed eye, a port without a reserved row, windows too short to finish,
+// and a sweep with write DBI on
 task automatic test_train_deskew_fail();
   group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
   deskew_sweep_t sweep;
@@ -1083,7 +1084,6 @@ task automatic test_train_deskew_fail();
   int old_read[DESKEW_GROUPS];
   int fail_before;
   int start;
-  int starts[NUM_CHANNELS];
   int acts;
   bit [31:0] status;
   deskew_result_t unchanged;
@@ -1149,24 +1149,11 @@ task automatic test_train_deskew_fail();
   $display("tb_hbmc: aborted windows: %0d reserved-row ACT before the sweep failed", acts);
   if (acts > 4) tb_fail($sformatf("aborted windows: %0d windows before failing, want 4", acts));
 
-  // With DBI on, a request fails at once and periodic sweeps are skipped
-  foreach (channels[c]) update_channel(c, standard_timing(), 8'h03);
-  foreach (channels[c]) starts[c] = decoders[c].log.size();
-  err_count(EVT_TRAIN_FAIL, fail_before);
-  set_deskew_sweep(sweep, 256, 8);
-  apb.write(REG_DESKEW_INTERVAL, 500);
-  apb.write(REG_TRAIN_CTRL, 32'h1 << TRAIN_DESKEW_REQ_SHIFT);
-  repeat (3000) @(posedge clk);
-  apb.write(REG_DESKEW_INTERVAL, 0);
-  check_train_event(fail_before, 1, 0, 0, TRAIN_KIND_WRITE, 0, "DBI on");
-  apb.read(REG_TRAIN_STATUS, status);
-  if (!status[TRAIN_DESKEW_FAIL_SHIFT])
-    tb_fail($sformatf("DBI on: TRAIN_STATUS %h lacks DESKEW_FAIL of port 0", status));
-  foreach (channels[c])
-  for (int k = starts[c]; k < decoders[c].log.size(); k++)
-  if (decoders[c].log[k].kind == DEC_ACT && decoders[c].log[k].bank == 0 &&
-        int'(decoders[c].log[k].row) == TRAIN_ROW)
-    tb_fail($sformatf("DBI on: channel %0d deskew window at T%0d", c, decoders[c].log[k].half / 2));
+  // With write DBI on the sweep trains as with DBI off, T1 still failing on its
+  // closed read eye. The write sweep takes a second pass for T2 and T5, so its
+  // windows are not counted against the DBI-off sweep here.
+  foreach (channels[c]) update_channel(c, standard_timing(), 8'h02);
+  deskew_round(32'h1, sweep, eyes, 256, 8, 0, "write DBI on");
   foreach (channels[c]) update_channel(c, standard_timing(), 8'h00);
 
   // Host traffic with open eyes, since the closed groups kept codes off them

@@ -113,6 +113,7 @@ module tb_train #(
   // Data paths
   phy_wr_t phy_wr[NUM_PCS];
   logic [UI_PER_CYCLE-1:0] phy_rd_en[NUM_PCS];
+  phy_rd_t model_rd[NUM_PCS];
   phy_rd_t phy_rd[NUM_PCS];
   logic wdp_busy[NUM_PCS];
   logic rdp_busy[NUM_PCS];
@@ -140,6 +141,10 @@ module tb_train #(
   // Testbench state
   eye_t write_eye[NUM_PCS][DESKEW_GROUPS];
   eye_t read_eye[NUM_PCS][DESKEW_GROUPS];
+  // Read eyes applied by the testbench instead of the model, with each
+  // off-eye pin received low, and a read eye of each DBI pin of its own
+  bit read_stuck;
+  eye_t dbi_read_eye[NUM_PCS][DBI_BITS];
   int wdqs_edge[NUM_PCS];
   // Codes per CK of the testbench's phase detector, 0 for the model's
   // single edge
@@ -412,12 +417,105 @@ module tb_train #(
       .phy_cmd    (phy_cmd),
       .phy_wr     (phy_wr),
       .phy_rd_en  (phy_rd_en),
-      .phy_rd     (phy_rd),
+      .phy_rd     (model_rd),
       .phy_aerr   (phy_aerr),
       .phy_derr   (model_derr),
       .phy_delay  (train_phy_delay),
       .phy_reset_n(dram_reset_n[0])
   );
+
+  // Every DQ pin, and with DBI on every DBI pin, toggles within each training
+  // burst as it leaves the controller and as the device drives it back, so a
+  // late or early sample of any pin can be seen. A read burst is counted
+  // only when its window wrote on every write eye.
+  typedef struct {
+    int count;
+    logic [DQ_BITS-1:0] dq_previous;
+    logic [DBI_BITS-1:0] dbi_previous;
+    logic [DQ_BITS-1:0] dq_toggled;
+    logic [DBI_BITS-1:0] dbi_toggled;
+  } toggle_t;
+
+  toggle_t write_toggle[NUM_PCS];
+  toggle_t read_toggle[NUM_PCS];
+  int toggle_bursts;
+
+  function automatic void toggle_ui(ref toggle_t state, input logic [DQ_BITS-1:0] dq,
+                                    input logic [DBI_BITS-1:0] dbi, input bit dbi_on,
+                                    input string what);
+    if (state.count != 0) begin
+      state.dq_toggled |= dq ^ state.dq_previous;
+      state.dbi_toggled |= dbi ^ state.dbi_previous;
+    end else begin
+      state.dq_toggled  = '0;
+      state.dbi_toggled = '0;
+    end
+    state.dq_previous = dq;
+    state.dbi_previous = dbi;
+    state.count++;
+    if (state.count == BURST_UI) begin
+      state.count = 0;
+      toggle_bursts++;
+      if (state.dq_toggled != '1 || (dbi_on && state.dbi_toggled != '1)) begin
+        errors++;
+        $error("cycle %0d: %s burst leaves DQ %h DBI %b without a toggle", cycle, what,
+               ~state.dq_toggled, ~state.dbi_toggled);
+      end
+    end
+  endfunction
+
+  // A read burst carries the pattern only when the window wrote it on the eye
+  function automatic bit writes_in_eye(int pc);
+    for (int group = 0; group < DESKEW_GROUPS; group++) begin
+      if (!in_eye(write_eye[pc][group], int'(train_phy_delay[pc].wr_code[group]))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_toggle = '{default: '{0, '0, '0, '0, '0}};
+      read_toggle  = '{default: '{0, '0, '0, '0, '0}};
+    end else begin
+      for (int pc = 0; pc < NUM_PCS; pc++) begin
+        for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+          if (phy_wr[pc].valid[ui]) begin
+            toggle_ui(write_toggle[pc], phy_wr[pc].dq[ui], phy_wr[pc].dbi[ui], recfg_dp[0].wr_dbi,
+                      "write");
+          end
+          if (model_rd[pc].valid[ui] && writes_in_eye(pc)) begin
+            toggle_ui(read_toggle[pc], model_rd[pc].dq[ui], model_rd[pc].dbi[ui],
+                      recfg_dp[0].rd_dbi, "read");
+          end
+        end
+      end
+    end
+  end
+
+  // Read skew of the testbench. The model inverts the pins of an off-eye
+  // group, and read DBI decode undoes an inversion of a whole byte, so for
+  // DBI the pins are received low instead, which no skew of another pin can
+  // cancel.
+  always_comb begin
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      phy_rd[pc] = model_rd[pc];
+      if (read_stuck) begin
+        for (int group = 0; group < DESKEW_GROUPS; group++) begin
+          if (!in_eye(read_eye[pc][group], int'(train_phy_delay[pc].rd_code[group]))) begin
+            for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+              phy_rd[pc].dq[ui] &= ~chw_train_pkg::GROUP_DQ[group];
+              phy_rd[pc].ecc[ui] &= ~chw_train_pkg::GROUP_ECC[group];
+            end
+          end
+        end
+        for (int lane = 0; lane < DBI_BITS; lane++) begin
+          if (!dbi_read_pass(pc, lane, int'(train_phy_delay[pc].rd_code[dbi_group(lane)]))) begin
+            for (int ui = 0; ui < UI_PER_CYCLE; ui++) phy_rd[pc].dbi[ui][lane] = 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Surroundings
@@ -608,12 +706,42 @@ module tb_train #(
     return code >= eye.low && code <= eye.high;
   endfunction
 
-  function automatic bit group_pass(int pc, int group, int wr, int rd);
-    return in_eye(write_eye[pc][group], wr) && in_eye(read_eye[pc][group], rd);
+  // DBI0 and DBI1 belong to T2, DBI2 and DBI3 to T5
+  function automatic int dbi_group(int lane);
+    return (lane < 2) ? 2 : 5;
   endfunction
 
-  // The deskew rules over the eyes: current codes, coarse grid, write sweep
-  // with the read code at the pair, read sweep with the write code at its centre
+  function automatic bit dbi_read_pass(int pc, int lane, int code);
+    return in_eye(read_eye[pc][dbi_group(lane)], code) && in_eye(dbi_read_eye[pc][lane], code);
+  endfunction
+
+  // Groups that fail one window at these codes. A group fails off its own
+  // eyes, and with DBI on in a direction also when a DBI pin of its bytes
+  // is off, since a DBI pin received low leaves its byte uninverted.
+  function automatic logic [DESKEW_GROUPS-1:0] observe(int pc, int wr[DESKEW_GROUPS],
+                                                      int rd[DESKEW_GROUPS]);
+    logic [DESKEW_GROUPS-1:0] fail = '0;
+    bit dbi_off[2];
+    for (int half = 0; half < 2; half++) begin
+      int group = 2 + 3 * half;
+      dbi_off[half] = recfg_dp[0].wr_dbi && !in_eye(write_eye[pc][group], wr[group]);
+      if (recfg_dp[0].rd_dbi) begin
+        for (int lane = 2 * half; lane < 2 * half + 2; lane++) begin
+          if (!dbi_read_pass(pc, lane, rd[group])) dbi_off[half] = 1'b1;
+        end
+      end
+    end
+    for (int group = 0; group < DESKEW_GROUPS; group++) begin
+      fail[group] = !in_eye(write_eye[pc][group], wr[group]) ||
+          !in_eye(read_eye[pc][group], rd[group]) || dbi_off[group/3];
+    end
+    return fail;
+  endfunction
+
+  // The deskew rules: current codes, coarse grid, write sweep with the read
+  // code at the pair, read sweep with the write code at its centre. With DBI
+  // on in a direction, its sweep runs twice, first without T2 and T5, which
+  // stay at their pairs, then for T2 and T5 alone.
   function automatic void reference_sweep(input int pc, input phy_delay_t start,
                                           output group_expect_t expect_group[DESKEW_GROUPS],
                                           output int windows_before_read);
@@ -621,9 +749,17 @@ module tb_train #(
     int high = int'(cfg_train.deskew_high);
     int step = (cfg_train.deskew_step == 0) ? 1 : int'(cfg_train.deskew_step);
     int coarse = (cfg_train.coarse_step == 0) ? 1 : int'(cfg_train.coarse_step);
+    logic [DESKEW_GROUPS-1:0] dbi_groups = 6'b100100;
+    logic [DESKEW_GROUPS-1:0] passes[2];
+    int pass_count;
     bit have_pair[DESKEW_GROUPS];
+    int pair_wr[DESKEW_GROUPS];
     int pair_rd[DESKEW_GROUPS];
-    bit all_pass = 1'b1;
+    int start_wr[DESKEW_GROUPS];
+    int start_rd[DESKEW_GROUPS];
+    int wr[DESKEW_GROUPS];
+    int rd[DESKEW_GROUPS];
+    logic [DESKEW_GROUPS-1:0] fail;
     bit all_paired;
     int first[DESKEW_GROUPS];
     int last[DESKEW_GROUPS];
@@ -631,8 +767,9 @@ module tb_train #(
 
     for (int group = 0; group < DESKEW_GROUPS; group++) begin
       have_pair[group] = 1'b0;
-      all_pass &= group_pass(pc, group, start.wr_code[group], start.rd_code[group]);
-      expect_group[group] = '{0, 0, 0, int'(start.wr_code[group]), int'(start.rd_code[group])};
+      start_wr[group] = int'(start.wr_code[group]);
+      start_rd[group] = int'(start.rd_code[group]);
+      expect_group[group] = '{0, 0, 0, start_wr[group], start_rd[group]};
     end
     windows_before_read = 1;
     if (low > high) begin
@@ -640,21 +777,26 @@ module tb_train #(
       return;
     end
 
-    if (all_pass) begin
+    if (observe(pc, start_wr, start_rd) == '0) begin
       for (int group = 0; group < DESKEW_GROUPS; group++) begin
         have_pair[group] = 1'b1;
-        pair_rd[group]   = start.rd_code[group];
+        pair_wr[group]   = start_wr[group];
+        pair_rd[group]   = start_rd[group];
       end
     end else begin
       all_paired = 1'b0;
-      for (int wr = low; wr <= high && !all_paired; wr += coarse) begin
-        for (int rd = low; rd <= high && !all_paired; rd += coarse) begin
-          all_paired = 1'b1;
+      for (int w = low; w <= high && !all_paired; w += coarse) begin
+        for (int r = low; r <= high && !all_paired; r += coarse) begin
           windows_before_read++;
+          wr = '{default: w};
+          rd = '{default: r};
+          fail = observe(pc, wr, rd);
+          all_paired = 1'b1;
           for (int group = 0; group < DESKEW_GROUPS; group++) begin
-            if (!have_pair[group] && group_pass(pc, group, wr, rd)) begin
+            if (!have_pair[group] && !fail[group]) begin
               have_pair[group] = 1'b1;
-              pair_rd[group]   = rd;
+              pair_wr[group]   = w;
+              pair_rd[group]   = r;
             end
             all_paired &= have_pair[group];
           end
@@ -662,14 +804,25 @@ module tb_train #(
       end
     end
 
+    // Write sweep
+    pass_count = recfg_dp[0].wr_dbi ? 2 : 1;
+    passes = '{recfg_dp[0].wr_dbi ? ~dbi_groups : '1, dbi_groups};
     for (int group = 0; group < DESKEW_GROUPS; group++) seen[group] = 1'b0;
-    for (int code = low; code <= high; code += step) begin
-      windows_before_read++;
-      for (int group = 0; group < DESKEW_GROUPS; group++) begin
-        if (have_pair[group] && group_pass(pc, group, code, pair_rd[group])) begin
-          if (!seen[group]) first[group] = code;
-          last[group] = code;
-          seen[group] = 1'b1;
+    for (int pass = 0; pass < pass_count; pass++) begin
+      for (int code = low; code <= high; code += step) begin
+        windows_before_read++;
+        for (int group = 0; group < DESKEW_GROUPS; group++) begin
+          wr[group] = have_pair[group] ? pair_wr[group] : start_wr[group];
+          rd[group] = have_pair[group] ? pair_rd[group] : start_rd[group];
+          if (passes[pass][group]) wr[group] = code;
+        end
+        fail = observe(pc, wr, rd);
+        for (int group = 0; group < DESKEW_GROUPS; group++) begin
+          if (passes[pass][group] && have_pair[group] && !fail[group]) begin
+            if (!seen[group]) first[group] = code;
+            last[group] = code;
+            seen[group] = 1'b1;
+          end
         end
       end
     end
@@ -680,26 +833,35 @@ module tb_train #(
       seen[group] = 1'b0;
     end
 
-    for (int code = low; code <= high; code += step) begin
-      for (int group = 0; group < DESKEW_GROUPS; group++) begin
-        if (!expect_group[group].write_fail && group_pass(
-                pc, group, expect_group[group].wr, code
-            )) begin
-          if (!seen[group]) first[group] = code;
-          last[group] = code;
-          seen[group] = 1'b1;
+    // Read sweep
+    pass_count = recfg_dp[0].rd_dbi ? 2 : 1;
+    passes = '{recfg_dp[0].rd_dbi ? ~dbi_groups : '1, dbi_groups};
+    for (int pass = 0; pass < pass_count; pass++) begin
+      for (int code = low; code <= high; code += step) begin
+        for (int group = 0; group < DESKEW_GROUPS; group++) begin
+          wr[group] = expect_group[group].write_fail ? start_wr[group] : expect_group[group].wr;
+          rd[group] = have_pair[group] ? pair_rd[group] : start_rd[group];
+          if (passes[pass][group]) rd[group] = code;
+        end
+        fail = observe(pc, wr, rd);
+        for (int group = 0; group < DESKEW_GROUPS; group++) begin
+          if (passes[pass][group] && !expect_group[group].write_fail && !fail[group]) begin
+            if (!seen[group]) first[group] = code;
+            last[group] = code;
+            seen[group] = 1'b1;
+          end
         end
       end
     end
     for (int group = 0; group < DESKEW_GROUPS; group++) begin
       if (expect_group[group].write_fail) begin
-        expect_group[group].wr = int'(start.wr_code[group]);
+        expect_group[group].wr = start_wr[group];
       end else if (seen[group]) begin
         expect_group[group].rd = (first[group] + last[group]) / 2;
         expect_group[group].ok = 1'b1;
       end else begin
         expect_group[group].read_fail = 1'b1;
-        expect_group[group].wr = int'(start.wr_code[group]);
+        expect_group[group].wr = start_wr[group];
       end
     end
   endfunction
@@ -804,6 +966,10 @@ module tb_train #(
     txq_traffic = 1'b1;
     derr_noise_percent = 0;
     wdqs_period = 0;
+    read_stuck = 1'b0;
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      for (int lane = 0; lane < DBI_BITS; lane++) dbi_read_eye[pc][lane] = '{0, 255};
+    end
     edge_noise_band = -1;
     edge_noise_percent = 0;
     u_model.set_write_eye_stuck(1'b1);
@@ -814,7 +980,8 @@ module tb_train #(
     write_eye[pc][group] = '{write_low, write_high};
     read_eye[pc][group]  = '{read_low, read_high};
     u_model.set_write_eye(pc, group, write_low, write_high);
-    u_model.set_read_eye(pc, group, read_low, read_high);
+    if (read_stuck) u_model.set_read_eye(pc, group, 0, 255);
+    else u_model.set_read_eye(pc, group, read_low, read_high);
   endtask
 
   task automatic set_wdqs_edge(int pc, int code);
@@ -1103,26 +1270,45 @@ module tb_train #(
     check(derr_logged == 0, "DERR of training writes reached the error log");
   endtask
 
-  // With DBI on either direction a request fails at once and opens no window
-  task automatic scenario_dbi_refused();
-    mr_shadow[0][0] = $urandom_range(0, 1) ? 8'h01 : 8'h02;
+  // DBI from the run's options: +dbi=1 read, 2 write, 3 both (MR0 OP0 and
+  // OP1). Read DBI takes the testbench's read skew.
+  task automatic dbi_options();
+    int dbi;
+    if (!$value$plusargs("dbi=%d", dbi)) dbi = 0;
+    mr_shadow[0][0][1:0] = 2'(dbi);
+    read_stuck = dbi[0];
+  endtask
+
+  // The eye example with one DBI pin slower than its group: DBI0 reads only
+  // from code 34, so T2 centres its read code on 34 to 50 and T0 and T1,
+  // whose bits DBI0 inverts, still centre on their own eye
+  task automatic scenario_dbi_pin();
+    phy_delay_t start[NUM_PCS];
+    int expect_rd[DESKEW_GROUPS] = '{37, 37, 42, 37, 37, 37};
+    cfg_train.gap = 16'd48;
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      for (int group = 0; group < DESKEW_GROUPS; group++) set_eyes(pc, group, 10, 30, 24, 50);
+      start[pc] = csr_delay[pc];
+    end
+    dbi_read_eye[0][0] = '{34, 50};
+    dbi_read_eye[1][1] = '{34, 50};
     initialize();
     request_deskew(2'b11);
-    wait_idle(1000);
+    wait_idle(2_000_000);
     for (int pc = 0; pc < NUM_PCS; pc++) begin
-      check(
-          reports[pc].size() == 1 && reports[pc][0].result.fail &&
-                reports[pc][0].result.fail_kind == TRAIN_KIND_WRITE &&
-                reports[pc][0].result.fail_groups == '0 && !reports[pc][0].result.load_wr,
-          $sformatf("PC%0d request with DBI on", pc));
-      check(windows[pc] == 0, $sformatf("PC%0d window with DBI on", pc));
-      check(train_csr_status.deskew_fail[pc], $sformatf("PC%0d DESKEW_FAIL with DBI on", pc));
+      check_deskew(pc, start[pc], 0);
+      for (int group = 0; group < DESKEW_GROUPS; group++) begin
+        check(csr_delay[pc].wr_code[group] == 8'd20 &&
+                  int'(csr_delay[pc].rd_code[group]) == expect_rd[group], $sformatf(
+              "PC%0d T%0d trained to %0d/%0d, expected 20/%0d",
+              pc,
+              group,
+              csr_delay[pc].wr_code[group],
+              csr_delay[pc].rd_code[group],
+              expect_rd[group]
+              ));
+      end
     end
-    // No periodic sweep either
-    cfg_train.interval = 24'd100;
-    run(1000);
-    check(windows[0] + windows[1] == 0 && train_csr_status.deskew_busy == '0,
-          "periodic sweep with DBI on");
   endtask
 
   // Training's own ACTs raise RAA on bank 0: at RAAMMT the window's ACT waits
@@ -1537,6 +1723,7 @@ module tb_train #(
   initial begin
     errors = 0;
     cycle = 0;
+    toggle_bursts = 0;
     hold_total = 0;
     hold_max = 0;
     gap_min = 1 << 30;
@@ -1551,6 +1738,7 @@ module tb_train #(
     abandoned_after = '{-1, -1};
     rst_n = 1'b0;
     defaults();
+    dbi_options();
     run(4);
     rst_n = 1'b1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "eye_example";
@@ -1563,7 +1751,7 @@ module tb_train #(
         ecc_enable = 1'b0;
         scenario_groups(1'b0);
       end
-      "dbi_refused": scenario_dbi_refused();
+      "dbi_pin": scenario_dbi_pin();
       "raa": scenario_raa();
       "refresh_block": scenario_refresh_block();
       "steps_zero": scenario_steps_zero();
@@ -1579,6 +1767,7 @@ module tb_train #(
     endcase
     run(50);
     report_windows();
+    $display("training bursts checked for toggles: %0d", toggle_bursts);
     if (u_model.violation_total() != 0) begin
       errors++;
       $error("%0d device-model violations", u_model.violation_total());
