@@ -503,7 +503,9 @@ Training changes the latency that traffic sees, never its data or order:
   PC of the channel is not affected. A window holds the port for at most
   DESKEW_LENGTH cycles (about 40 cycles on average at RL 16 and WL 8 in the
   training unit test, up to about 164 when a refresh falls inside it), and two
-  windows of one port are at least DESKEW_GAP cycles apart.
+  windows of one port are at least DESKEW_GAP cycles apart. A sweep runs with
+  read and write DBI in any setting, and each direction with DBI on takes
+  twice the windows of its sweep.
 * A WDQS-to-CK alignment stalls the whole channel like an update, for about
   steps x (SETTLE + SAMPLES + 2) cycles plus two MR8 sequences, which is up to
   about 3,600 cycles with the reset values.

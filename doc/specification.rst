@@ -519,9 +519,9 @@ while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. The window
 offers each command from its candidate registers. Both possible next
 candidates, the one for a grant and the one without, are formed from
 registered state beforehand, and the grant only selects between them, so no
-decision follows the grant within the cycle. When the compare
-results of both reads are in, the window sends PREpb to bank 0 and releases the
-hold, and the register codes return to the PHY in the next cycle.
+decision follows the grant within the cycle. When the compare results of both
+reads are in, the window sends PREpb to bank 0 and releases the hold, and the
+register codes return to the PHY in the next cycle.
 ``train_recfg_active`` is high while a window is open, so an update or ARFM
 change waits for it. ``train_pwr_pending`` is high while an alignment is
 requested or running, while a window is open and while a sweep has a step
@@ -554,9 +554,9 @@ high when u % 3 is not 0 and bits 4 to 7 when u % 3 is 2, so the bytes run 00,
 the inverse of A. We chose it for DBIac, which inverts a byte when more than
 four of its bits change, or exactly four with DBI high before. From one UI to
 the next a byte of the pattern changes either four bits, which leaves DBI at
-its level, or all eight, which moves only DBI. Whatever the state the bus was
-left in, every DQ pin and the DBI pin of every byte toggle at least once
-within each burst, in both directions and with DBI on or off. The first eight
+its level, or all eight, which moves only DBI. Whatever state the bus was
+left in, every DQ pin toggles at least once within each burst in both
+directions, and with DBI on so does the DBI pin of every byte. The first eight
 UI of the read of pattern A from a cleared DBIac state, for example, are 00,
 0F, FF, FF, F0, 00, 00, 0F with DBI 0, 0, 0, 1, 1, 1, 0, 0.
 
@@ -660,8 +660,9 @@ their pairs, so the DBI pins are sampled right and only a group's own pins
 decide its result. The second pass then sweeps T2 and T5 while the other groups
 stay at their pairs. Each group's centre comes from its own pass. With read
 DBI on, the read sweep runs twice in the same way, with the groups that are
-not swept at their write centres and the read codes of their pairs. A group
-without a pair is held at the codes the registers held at the start. One pass
+not swept at their write centres and the read codes of their pairs. A held
+group without a pair, or without a write centre, stays at the codes the
+registers held at the start. One pass
 over the range cannot serve, because every group is then swept together with
 the DBI group of its bytes, and T0, T1, T3 and T4 would centre on the overlap
 of their own eye with that of T2 or T5. The coarse grid has the same coupling,
