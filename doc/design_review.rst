@@ -291,7 +291,7 @@ cases found then and while the changes were tested.
      - Write DBI on and T2's write code off its eye: DBI0 received wrong stores byte 0 uninverted, and T0 and T1 fail with it. The same coupling in the coarse grid could make T2 wait for T0 and T1.
      - medium
      - T2 and T5 are judged on their own DQ pins only, which a wrong DBI sample of their bytes always reaches; the write sweep is split as in TR3.
-     - ``train_eye_example_wdbi``, ``train_groups_dbi``
+     - ``train_eye_example_wdbi``, ``train_groups_dbi``, ``train_dbi_pin`` (DBI2 with a write eye of its own)
    * - TR5
      - Read DBI on, every group of a byte off its read eye: the channel model inverts DQ and DBI of the byte together, the decode undoes both, and the grid takes a pair off the read eye. A real late or early sample cannot cancel in this way.
      - medium

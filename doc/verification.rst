@@ -81,7 +81,7 @@ Test levels
      - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
-     - the eye example with DBI off, read, write and both, one slow DBI pin, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
+     - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
    * - ``pwr_unit.list``
      - ``chw_pwr``
      - entry timing, a wake in the grant cycle, cancelled entries, minimum stays, the tRAASRF boundary, reset in every state, random runs

@@ -111,6 +111,7 @@ module tb_train #(
   logic [1:0] refresh_csr_debt_alarm;
 
   // Data paths
+  phy_wr_t wdp_wr[NUM_PCS];
   phy_wr_t phy_wr[NUM_PCS];
   logic [UI_PER_CYCLE-1:0] phy_rd_en[NUM_PCS];
   phy_rd_t model_rd[NUM_PCS];
@@ -145,6 +146,7 @@ module tb_train #(
   // off-eye pin received low, and a read eye of each DBI pin of its own
   bit read_stuck;
   eye_t dbi_read_eye[NUM_PCS][DBI_BITS];
+  eye_t dbi_write_eye[NUM_PCS][DBI_BITS];
   int wdqs_edge[NUM_PCS];
   // Codes per CK of the testbench's phase detector, 0 for the model's
   // single edge
@@ -324,7 +326,7 @@ module tb_train #(
         .axi_wdp_wbuf_rd_data(no_data),
         .pack_pc_grants      (pack_pc_grants[pc]),
         .dram_reset_n        (dram_reset_n[0]),
-        .phy_wr              (phy_wr[pc]),
+        .phy_wr              (wdp_wr[pc]),
         .wdp_busy            (wdp_busy[pc])
     );
 
@@ -469,6 +471,12 @@ module tb_train #(
     for (int group = 0; group < DESKEW_GROUPS; group++) begin
       if (!in_eye(write_eye[pc][group], int'(train_phy_delay[pc].wr_code[group]))) return 1'b0;
     end
+    for (int lane = 0; lane < DBI_BITS; lane++) begin
+      if (recfg_dp[0].wr_dbi && !in_eye(dbi_write_eye[pc][lane],
+                                        int'(train_phy_delay[pc].wr_code[dbi_group(lane)]))) begin
+        return 1'b0;
+      end
+    end
     return 1'b1;
   endfunction
 
@@ -479,14 +487,29 @@ module tb_train #(
     end else begin
       for (int pc = 0; pc < NUM_PCS; pc++) begin
         for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
-          if (phy_wr[pc].valid[ui]) begin
-            toggle_ui(write_toggle[pc], phy_wr[pc].dq[ui], phy_wr[pc].dbi[ui], recfg_dp[0].wr_dbi,
+          if (wdp_wr[pc].valid[ui]) begin
+            toggle_ui(write_toggle[pc], wdp_wr[pc].dq[ui], wdp_wr[pc].dbi[ui], recfg_dp[0].wr_dbi,
                       "write");
           end
           if (model_rd[pc].valid[ui] && writes_in_eye(pc)) begin
             toggle_ui(read_toggle[pc], model_rd[pc].dq[ui], model_rd[pc].dbi[ui],
                       recfg_dp[0].rd_dbi, "read");
           end
+        end
+      end
+    end
+  end
+
+  // A DBI pin off its own write eye is received low by the device. The
+  // model checks DBIac on the pins it receives, so a write DBI rule report
+  // on such a burst is expected.
+  always_comb begin
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      phy_wr[pc] = wdp_wr[pc];
+      for (int lane = 0; lane < DBI_BITS; lane++) begin
+        if (!in_eye(dbi_write_eye[pc][lane],
+                    int'(train_phy_delay[pc].wr_code[dbi_group(lane)]))) begin
+          for (int ui = 0; ui < UI_PER_CYCLE; ui++) phy_wr[pc].dbi[ui][lane] = 1'b0;
         end
       end
     end
@@ -725,6 +748,9 @@ module tb_train #(
     for (int half = 0; half < 2; half++) begin
       int group = 2 + 3 * half;
       dbi_off[half] = recfg_dp[0].wr_dbi && !in_eye(write_eye[pc][group], wr[group]);
+      for (int lane = 2 * half; lane < 2 * half + 2; lane++) begin
+        if (recfg_dp[0].wr_dbi && !in_eye(dbi_write_eye[pc][lane], wr[group])) dbi_off[half] = 1'b1;
+      end
       if (recfg_dp[0].rd_dbi) begin
         for (int lane = 2 * half; lane < 2 * half + 2; lane++) begin
           if (!dbi_read_pass(pc, lane, rd[group])) dbi_off[half] = 1'b1;
@@ -968,7 +994,10 @@ module tb_train #(
     wdqs_period = 0;
     read_stuck = 1'b0;
     for (int pc = 0; pc < NUM_PCS; pc++) begin
-      for (int lane = 0; lane < DBI_BITS; lane++) dbi_read_eye[pc][lane] = '{0, 255};
+      for (int lane = 0; lane < DBI_BITS; lane++) begin
+        dbi_read_eye[pc][lane]  = '{0, 255};
+        dbi_write_eye[pc][lane] = '{0, 255};
+      end
     end
     edge_noise_band = -1;
     edge_noise_percent = 0;
@@ -1279,33 +1308,50 @@ module tb_train #(
     read_stuck = dbi[0];
   endtask
 
-  // The eye example with one DBI pin slower than its group: DBI0 reads only
-  // from code 34, so T2 centres its read code on 34 to 50 and T0 and T1,
-  // whose bits DBI0 inverts, still centre on their own eye
+  // The eye example with single DBI pins slower than their groups. On PC0
+  // DBI0 reads only from code 34 and on PC1 DBI1 does, so T2 centres its
+  // read code on 34 to 50; on PC1 DBI2 also writes only from code 14, so T5
+  // centres its write code on 14 to 30. T0, T1, T3 and T4, whose bits those
+  // pins invert, still centre on their own eyes.
   task automatic scenario_dbi_pin();
     phy_delay_t start[NUM_PCS];
-    int expect_rd[DESKEW_GROUPS] = '{37, 37, 42, 37, 37, 37};
+    int expect_wr[NUM_PCS][DESKEW_GROUPS];
+    int expect_rd[NUM_PCS][DESKEW_GROUPS];
     cfg_train.gap = 16'd48;
     for (int pc = 0; pc < NUM_PCS; pc++) begin
-      for (int group = 0; group < DESKEW_GROUPS; group++) set_eyes(pc, group, 10, 30, 24, 50);
+      for (int group = 0; group < DESKEW_GROUPS; group++) begin
+        set_eyes(pc, group, 10, 30, 24, 50);
+        expect_wr[pc][group] = 20;
+        expect_rd[pc][group] = 37;
+      end
       start[pc] = csr_delay[pc];
     end
     dbi_read_eye[0][0] = '{34, 50};
     dbi_read_eye[1][1] = '{34, 50};
+    dbi_write_eye[1][2] = '{14, 30};
+    if (mr_shadow[0][0][0]) begin
+      expect_rd[0][2] = 42;
+      expect_rd[1][2] = 42;
+    end
+    if (mr_shadow[0][0][1]) begin
+      expect_wr[1][5] = 22;
+      u_model.expect_violation(hbm3_model_pkg::V_WR_DBI_RULE);
+    end
     initialize();
     request_deskew(2'b11);
     wait_idle(2_000_000);
     for (int pc = 0; pc < NUM_PCS; pc++) begin
       check_deskew(pc, start[pc], 0);
       for (int group = 0; group < DESKEW_GROUPS; group++) begin
-        check(csr_delay[pc].wr_code[group] == 8'd20 &&
-                  int'(csr_delay[pc].rd_code[group]) == expect_rd[group], $sformatf(
-              "PC%0d T%0d trained to %0d/%0d, expected 20/%0d",
+        check(int'(csr_delay[pc].wr_code[group]) == expect_wr[pc][group] &&
+                  int'(csr_delay[pc].rd_code[group]) == expect_rd[pc][group], $sformatf(
+              "PC%0d T%0d trained to %0d/%0d, expected %0d/%0d",
               pc,
               group,
               csr_delay[pc].wr_code[group],
               csr_delay[pc].rd_code[group],
-              expect_rd[group]
+              expect_wr[pc][group],
+              expect_rd[pc][group]
               ));
       end
     end
@@ -1768,7 +1814,8 @@ module tb_train #(
     run(50);
     report_windows();
     $display("training bursts checked for toggles: %0d", toggle_bursts);
-    if (u_model.violation_total() != 0) begin
+    if (u_model.violation_total() != u_model.violation_count(hbm3_model_pkg::V_WR_DBI_RULE) ||
+        (scenario != "dbi_pin" && u_model.violation_total() != 0)) begin
       errors++;
       $error("%0d device-model violations", u_model.violation_total());
     end
