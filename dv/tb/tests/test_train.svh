@@ -1149,11 +1149,13 @@ task automatic test_train_deskew_fail();
   $display("tb_hbmc: aborted windows: %0d reserved-row ACT before the sweep failed", acts);
   if (acts > 4) tb_fail($sformatf("aborted windows: %0d windows before failing, want 4", acts));
 
-  // With write DBI on the sweep trains as with DBI off, T1 still failing on its
-  // closed read eye. The write sweep takes a second pass for T2 and T5, so its
-  // windows are not counted against the DBI-off sweep here.
+  // With write DBI on every port trains as with DBI off, T1 of port 0 and T5
+  // of the last port still failing on their closed read eyes. The write sweep
+  // takes a second pass for T2 and T5, so its windows are not counted against
+  // the DBI-off sweep here. Every port sweeps, so that TRAIN_STATUS holds no
+  // failure of an earlier round.
   foreach (channels[c]) update_channel(c, standard_timing(), 8'h02);
-  deskew_round(32'h1, sweep, eyes, 256, 8, 0, "write DBI on");
+  deskew_round((32'h1 << NUM_PORTS) - 1, sweep, eyes, 256, 8, 0, "write DBI on");
   foreach (channels[c]) update_channel(c, standard_timing(), 8'h00);
 
   // Host traffic with open eyes, since the closed groups kept codes off them
