@@ -1,5 +1,6 @@
-// Refresh and refresh management of one channel. A shared tREFI timer feeds
-// the two pseudo-channel schedulers, which keep the per-SID debt ledgers, the
+// Refresh and refresh management of one channel. A shared tREFI timer, which
+// counts the CK that the device spends outside self-refresh, feeds the two
+// pseudo-channel schedulers, which keep the per-SID debt ledgers, the
 // REFpb rounds and the per-bank RAA counters. The active ARFM level picks the
 // RAA thresholds and, through Table 37 of the HBM3 operations chapter,
 // whether the device recognizes RFM at all.
@@ -46,14 +47,33 @@ module chw_refresh
   localparam int ACC_BITS = REFI_BITS + 1;
 
   // tREFI timer, in CK so that the average interval is exact
+  // The timer stands still from the cycle after the SRE grant up to the SRX
+  // grant, but the device stops and restarts at the CK that SRE and SRX take
+  // on the pins. The broadcast shows the SRX half one cycle after its grant,
+  // so that cycle counts the three CK of its own plus the CK that the
+  // device ran after SRE, less the CK that it waited before SRX.
+  typedef logic [1:0] ck_in_cycle_t;
+
   logic [ACC_BITS-1:0] refi_acc_q;
   logic [ACC_BITS-1:0] refi_acc_step;
+  logic [ACC_BITS-1:0] refi_step_ck;
   ck_time_t now_ck_q;
+  ck_in_cycle_t sre_ck_q;
+  ck_in_cycle_t power_ck;
+  logic sre_seen;
+  logic srx_seen;
   logic refi_tick;
   logic timer_run;
 
+  assign power_ck = ck_in_cycle_t'(pack_pc_grants[0].row.half >> 1);
+  assign sre_seen = pack_pc_grants[0].row.valid && (pack_pc_grants[0].row.req.cmd == ROW_SRE);
+  assign srx_seen = pack_pc_grants[0].row.valid && (pack_pc_grants[0].row.req.cmd == ROW_SRX);
+  assign refi_step_ck = srx_seen ?
+      ACC_BITS'(CK_PER_CYCLE) + ACC_BITS'(sre_ck_q) - ACC_BITS'(power_ck) :
+      ACC_BITS'(CK_PER_CYCLE);
+
   assign timer_run = recfg_refresh_enable && !pwr_refresh_self_refresh;
-  assign refi_acc_step = refi_acc_q + ACC_BITS'(CK_PER_CYCLE);
+  assign refi_acc_step = refi_acc_q + refi_step_ck;
   assign refi_tick = timer_run && (cfg_timing.refi != '0) &&
       (refi_acc_step >= ACC_BITS'(cfg_timing.refi));
 
@@ -61,8 +81,10 @@ module chw_refresh
     if (!rst_n) begin
       refi_acc_q <= '0;
       now_ck_q   <= '0;
+      sre_ck_q   <= '0;
     end else begin
       now_ck_q <= now_ck_q + ck_time_t'(CK_PER_CYCLE);
+      if (sre_seen) sre_ck_q <= power_ck;
       if (!recfg_refresh_enable) refi_acc_q <= '0;
       else if (refi_tick) refi_acc_q <= refi_acc_step - ACC_BITS'(cfg_timing.refi);
       else if (timer_run) refi_acc_q <= refi_acc_step;

@@ -298,7 +298,6 @@ module chw_refresh_formal
         .cfg_refi       (cfg_refi),
         .cfg_arfm_level (cfg_arfm_level_q),
         .refresh_enable (1'b1),
-        .self_refresh   (1'b0),
         .row_grant      (g_pc[pc].grants_q.row),
         .refresh_cand   (refresh_pack_cand[pc]),
         .refresh_urgent (refresh_pack_urgent[pc]),

@@ -19,7 +19,6 @@ module chw_refresh_props
     input logic         [REFI_BITS-1:0] cfg_refi,
     input logic         [          1:0] cfg_arfm_level,
     input logic                         refresh_enable,
-    input logic                         self_refresh,
     input row_grant_t                   row_grant,
     input row_cand_t                    refresh_cand,
     input logic                         refresh_urgent,
@@ -74,22 +73,42 @@ module chw_refresh_props
 
   // Reference debt per SID
   // The tREFI timer runs in CK and carries its remainder, so that a tREFI
-  // that is not a multiple of three CK still averages out exactly. It stops
-  // in self-refresh, where the device refreshes itself.
+  // that is not a multiple of three CK still averages out exactly. It counts
+  // the CK that the device spends outside self-refresh, from the SRE and SRX
+  // halves in the broadcast, and so runs one cycle behind the grants.
   logic [AGE_BITS-1:0] obs_refi_q;
   logic [AGE_BITS-1:0] obs_refi_step;
+  logic [AGE_BITS-1:0] obs_device_ck;
+  logic obs_self_refresh_q;
+  logic sre;
+  logic srx;
   logic obs_tick;
   obs_debt_t [NUM_SIDS-1:0] obs_debt_q;
 
-  assign obs_refi_step = obs_refi_q + AGE_BITS'(CK_PER_CYCLE);
-  assign obs_tick = refresh_enable && !self_refresh && (cfg_refi != '0) &&
-      (obs_refi_step >= AGE_BITS'(cfg_refi));
+  assign sre = row_grant.valid && (row_grant.req.cmd == ROW_SRE);
+  assign srx = row_grant.valid && (row_grant.req.cmd == ROW_SRX);
+
+  always_comb begin
+    if (sre) obs_device_ck = AGE_BITS'(edge_ck);
+    else if (srx) obs_device_ck = AGE_BITS'(CK_PER_CYCLE) - AGE_BITS'(edge_ck);
+    else if (obs_self_refresh_q) obs_device_ck = '0;
+    else obs_device_ck = AGE_BITS'(CK_PER_CYCLE);
+  end
+
+  assign obs_refi_step = obs_refi_q + obs_device_ck;
+  assign obs_tick = refresh_enable && (cfg_refi != '0) && (obs_refi_step >= AGE_BITS'(cfg_refi));
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) obs_refi_q <= '0;
-    else if (!refresh_enable) obs_refi_q <= '0;
-    else if (obs_tick) obs_refi_q <= obs_refi_step - AGE_BITS'(cfg_refi);
-    else if (!self_refresh) obs_refi_q <= obs_refi_step;
+    if (!rst_n) begin
+      obs_refi_q <= '0;
+      obs_self_refresh_q <= 1'b0;
+    end else begin
+      if (sre) obs_self_refresh_q <= 1'b1;
+      else if (srx) obs_self_refresh_q <= 1'b0;
+      if (!refresh_enable) obs_refi_q <= '0;
+      else if (obs_tick) obs_refi_q <= obs_refi_step - AGE_BITS'(cfg_refi);
+      else obs_refi_q <= obs_refi_step;
+    end
   end
 
   for (genvar s = 0; s < NUM_SIDS; s++) begin : g_debt

@@ -2,7 +2,10 @@
 // command path (bank states, tRP, tRFC, random ACT traffic and the precharge
 // of held banks), and a reference ledger written from the specification
 // checks the debt, the REFpb rounds, the rolling tREFI window and the RAA
-// counters of every bank against the design on every cycle.
+// counters of every bank against the design on every cycle. Self-refresh
+// stays are driven as the power unit and the slot packer drive them, and the
+// reference counts tREFI in the CK that the device spends outside
+// self-refresh.
 module tb_refresh
   import chw_pkg::*;
 #(
@@ -103,6 +106,19 @@ module tb_refresh
   longint ref_round_done_ck[2];
   int ref_acc;
   longint now_ck;
+
+  // Power-state stand-in
+  // A power command queued here is granted in the next step on both PCs,
+  // with its half, and the self-refresh level follows it one cycle later.
+  // Within a stay the design may count the CK of the SRE cycle before it
+  // knows the SRE half, so its debt is compared again from the second
+  // cycle after the SRX grant.
+  row_cmd_e power_cmd = ROW_NOP;
+  int power_half = 0;
+  bit device_in_sr = 0;
+  bit sr_level_next = 0;
+  longint debt_check_from = 0;
+  int stays = 0;
 
   // Coverage
   int max_debt = 0;
@@ -333,7 +349,7 @@ module tb_refresh
   task automatic compare_with_dut();
     for (int pc = 0; pc < 2; pc++) begin
       for (int s = 0; s < NUM_SIDS; s++) begin
-        if (int'(dut_debt[pc][s]) != ref_debt[pc][s]) begin
+        if (cycle >= debt_check_from && int'(dut_debt[pc][s]) != ref_debt[pc][s]) begin
           $error("pc %0d sid %0d: debt %0d, reference %0d", pc, s, int'(dut_debt[pc][s]),
                  ref_debt[pc][s]);
           errors++;
@@ -361,6 +377,7 @@ module tb_refresh
 
   task automatic step();
     bit tick;
+    int device_ck;
     cycle++;
     compare_with_dut();
 
@@ -371,15 +388,20 @@ module tb_refresh
       for (int b = 0; b < NUM_BANKS; b++) pack_bank_open[pc][b] = bank_open_state[pc][b];
     end
 
-    // Reference ledger for this cycle
+    // Reference ledger for this cycle, with the device's CK outside
+    // self-refresh: SRE stops the count at its CK and SRX restarts it there
     now_ck = cycle * 3;
-    tick   = 0;
-    if (recfg_refresh_enable && !pwr_refresh_self_refresh) begin
-      if (ref_acc + 3 >= REFI_CK) begin
+    pwr_refresh_self_refresh = sr_level_next;
+    if (power_cmd == ROW_SRE) device_ck = power_half / 2;
+    else if (power_cmd == ROW_SRX) device_ck = 3 - power_half / 2;
+    else device_ck = device_in_sr ? 0 : 3;
+    tick = 0;
+    if (recfg_refresh_enable) begin
+      if (ref_acc + device_ck >= REFI_CK) begin
         tick = 1;
-        ref_acc = ref_acc + 3 - REFI_CK;
+        ref_acc = ref_acc + device_ck - REFI_CK;
       end else begin
-        ref_acc += 3;
+        ref_acc += device_ck;
       end
     end
     if (tick) ticks++;
@@ -415,9 +437,46 @@ module tb_refresh
       if (refresh_pack_urgent[pc]) urgent_seen++;
     end
 
-    // Grants for this cycle
-    for (int pc = 0; pc < 2; pc++) decide(pc);
+    // Grants for this cycle. Only a power command goes out while the
+    // device sleeps.
+    for (int pc = 0; pc < 2; pc++) begin
+      if (power_cmd != ROW_NOP) begin
+        pack_refresh_grant[pc] = 1'b0;
+        row_grant_next[pc] = '0;
+        row_grant_next[pc].valid = 1'b1;
+        row_grant_next[pc].req.cmd = power_cmd;
+        row_grant_next[pc].half = half_t'(power_half);
+      end else if (device_in_sr) begin
+        pack_refresh_grant[pc] = 1'b0;
+        row_grant_next[pc] = '0;
+      end else begin
+        decide(pc);
+      end
+    end
+    if (power_cmd == ROW_SRE) begin
+      device_in_sr = 1;
+      sr_level_next = 1;
+      debt_check_from = WATCHDOG_CYCLES;
+    end else if (power_cmd == ROW_SRX) begin
+      device_in_sr = 0;
+      sr_level_next = 0;
+      debt_check_from = cycle + 2;
+      stays++;
+    end
+    power_cmd = ROW_NOP;
     @(negedge clk);
+  endtask
+
+  // One self-refresh stay, SRE in the next cycle and SRX after the stay.
+  // Halves are even, as for every row command but PRE.
+  task automatic self_refresh_stay(int stay_cycles, int entry_half, int exit_half);
+    power_cmd  = ROW_SRE;
+    power_half = entry_half;
+    step();
+    run(stay_cycles - 1);
+    power_cmd  = ROW_SRX;
+    power_half = exit_half;
+    step();
   endtask
 
   task automatic run(int cycles);
@@ -638,19 +697,41 @@ module tb_refresh
         act_percent   = 0;
         close_percent = 100;
         run(30);
-        pwr_refresh_self_refresh = 1'b1;
+        power_cmd = ROW_SRE;
+        power_half = 0;
+        step();
         debt_before = ref_debt[0][0];
         run(4 * REFI_CK / 3);
         check(ref_debt[0][0] == debt_before, "debt frozen in self-refresh");
+        power_cmd = ROW_SRX;
+        power_half = 0;
+        step();
         pwr_refresh_raa_clear = 1'b1;
         step();
         pwr_refresh_raa_clear = 1'b0;
-        pwr_refresh_self_refresh = 1'b0;
         step();
         check(refresh_recfg_raa_zero, "RAA cleared after self-refresh");
         act_percent   = 50;
         close_percent = 5;
         run(4 * REFI_CK / 3);
+      end
+
+      // Short self-refresh stays of random length back to back, SRE and SRX
+      // on random halves, with refresh catching up in the gaps
+      "self_refresh_stays": begin
+        act_percent = 0;
+        close_percent = 100;
+        demand_percent = 0;
+        cfg_refresh.per_bank = $urandom_range(1);
+        run(30);
+        for (int n = 0; n < 1500; n++) begin
+          self_refresh_stay($urandom_range(2, 40), 2 * $urandom_range(2), 2 * $urandom_range(2));
+          run($urandom_range(1, 60));
+          if (n % 100 == 99) cfg_refresh.per_bank = !cfg_refresh.per_bank;
+        end
+        run(3 * REFI_CK / 3);
+        check(stays == 1500, $sformatf("1500 stays (%0d)", stays));
+        check(ticks > 20, $sformatf("tREFI passed in the gaps (%0d)", ticks));
       end
 
       default: $fatal(1, "unknown scenario %s", scenario);
