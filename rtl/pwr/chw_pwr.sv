@@ -167,67 +167,78 @@ module chw_pwr
   assign exit_load = ((state_q == STEP_POWER_DOWN) ? EXIT_BITS'(cfg_timing.xp) :
       EXIT_BITS'(cfg_timing.xs)) + EXIT_BITS'(HALF_MARGIN_CK);
 
+  // The step after a grant is chosen beforehand, and the grant only selects it
+  pwr_step_e state_hold;
+  pwr_step_e state_granted;
+  row_cand_t cand_hold;
+
   always_comb begin
-    state_next = state_q;
+    state_hold = state_q;
     unique case (state_q)
       STEP_ACTIVE: begin
-        if (idle && !csr_pwr_sr_exit && (want_sr || pd_due_q)) state_next = STEP_CLOSE;
+        if (idle && !csr_pwr_sr_exit && (want_sr || pd_due_q)) state_hold = STEP_CLOSE;
       end
 
       STEP_CLOSE: begin
-        if (cancel) state_next = STEP_ACTIVE;
-        else if (banks_closed) state_next = STEP_ENTER;
+        if (cancel) state_hold = STEP_ACTIVE;
+        else if (banks_closed) state_hold = STEP_ENTER;
       end
 
       STEP_ENTER: begin
-        if (pde_grant) state_next = STEP_POWER_DOWN;
-        else if (sre_grant) state_next = STEP_SELF_REFRESH;
-        else if (cancel) state_next = STEP_ACTIVE;
+        if (cancel) state_hold = STEP_ACTIVE;
       end
 
-      STEP_POWER_DOWN, STEP_SELF_REFRESH: begin
-        if (grant) begin
-          state_next = (exit_load <= EXIT_BITS'(CK_PER_CYCLE)) ? STEP_ACTIVE : STEP_RECOVER;
-        end
-      end
+      STEP_POWER_DOWN, STEP_SELF_REFRESH: ;
 
       STEP_RECOVER: begin
-        if (exit_q <= EXIT_BITS'(CK_PER_CYCLE)) state_next = STEP_ACTIVE;
+        if (exit_q <= EXIT_BITS'(CK_PER_CYCLE)) state_hold = STEP_ACTIVE;
       end
 
-      default: state_next = STEP_ACTIVE;
+      default: state_hold = STEP_ACTIVE;
     endcase
   end
+
+  always_comb begin
+    unique case (state_q)
+      STEP_ENTER: state_granted = (cand_q.req.cmd == ROW_SRE) ? STEP_SELF_REFRESH : STEP_POWER_DOWN;
+      default: begin
+        state_granted = (exit_load <= EXIT_BITS'(CK_PER_CYCLE)) ? STEP_ACTIVE : STEP_RECOVER;
+      end
+    endcase
+  end
+
+  assign state_next = grant ? state_granted : state_hold;
 
   // Power command candidate
   // An entry candidate is withdrawn on any wake. An exit candidate stays
-  // until it is granted.
+  // until it is granted. Every candidate leaves at its grant.
   always_comb begin
-    cand_next = '0;
-    unique case (state_next)
+    cand_hold = '0;
+    unique case (state_hold)
       STEP_ENTER: begin
-        cand_next.valid   = 1'b1;
-        cand_next.req.cmd = want_sr ? ROW_SRE : ROW_PDE;
+        cand_hold.valid   = 1'b1;
+        cand_hold.req.cmd = want_sr ? ROW_SRE : ROW_PDE;
       end
       STEP_POWER_DOWN: begin
-        cand_next.valid = (state_q == STEP_POWER_DOWN) && (cand_q.valid || (wake_pd && stay_done));
-        cand_next.req.cmd = ROW_PDX;
+        cand_hold.valid   = cand_q.valid || (wake_pd && stay_done);
+        cand_hold.req.cmd = ROW_PDX;
       end
       STEP_SELF_REFRESH: begin
-        cand_next.valid = (state_q == STEP_SELF_REFRESH) &&
-            (cand_q.valid || (wake_sr && stay_done));
-        cand_next.req.cmd = ROW_SRX;
+        cand_hold.valid   = cand_q.valid || (wake_sr && stay_done);
+        cand_hold.req.cmd = ROW_SRX;
       end
-      default: cand_next = '0;
+      default: cand_hold = '0;
     endcase
   end
+
+  assign cand_next = grant ? '0 : cand_hold;
 
   // PREab candidates, one per PC with an open bank, each withdrawn at its grant
   always_comb begin
     for (int pc = 0; pc < 2; pc++) begin
       preab_next[pc] = '0;
       preab_next[pc].req.cmd = ROW_PREAB;
-      preab_next[pc].valid = (state_q == STEP_CLOSE) && (state_next == STEP_CLOSE) &&
+      preab_next[pc].valid = (state_q == STEP_CLOSE) && (state_hold == STEP_CLOSE) &&
           (preab_q[pc].valid ? !pack_pwr_row_grant[pc] :
            (settle_q == '0) && (guard_q[pc] == '0) && bank_open_q[pc]);
     end

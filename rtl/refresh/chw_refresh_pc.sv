@@ -327,39 +327,46 @@ module chw_refresh_pc
   assign rfm_idle_banks = raa_above_imt & ~busy_banks;
 
   // Candidate selection, highest priority first
-  logic can_start;
+  // The pick never looks at this cycle's grant. A granted candidate is
+  // replaced by none, and the next pick follows from the ledgers two cycles
+  // later.
+  logic pick_allowed;
+  row_cand_t cand_pick;
+  logic urgent_pick;
   row_cand_t cand_next;
   logic urgent_next;
 
-  assign can_start = refresh_enable && !self_refresh && !recfg_hold && !grant_pending_q &&
-      !refresh_grant;
+  assign pick_allowed = refresh_enable && !self_refresh && !recfg_hold && !grant_pending_q;
 
   always_comb begin
-    cand_next   = '0;
-    urgent_next = 1'b0;
-    if (can_start) begin
+    cand_pick   = '0;
+    urgent_pick = 1'b0;
+    if (pick_allowed) begin
       if (hold_all && all_closed) begin
-        cand_next   = make_cand(ROW_REFAB, '0);
-        urgent_next = 1'b1;
+        cand_pick   = make_cand(ROW_REFAB, '0);
+        urgent_pick = 1'b1;
       end else if (lock_ready_banks != '0 && round_ok) begin
-        cand_next   = make_cand(ROW_REFPB, bank_index_t'({refpb_lock_q.sid, lock_ba}));
-        urgent_next = 1'b1;
+        cand_pick   = make_cand(ROW_REFPB, bank_index_t'({refpb_lock_q.sid, lock_ba}));
+        urgent_pick = 1'b1;
       end else if (rfm_lock_live && !open_banks[rfm_lock_q.bank] && round_ok) begin
-        cand_next   = make_cand(ROW_RFMPB, rfm_lock_q.bank);
-        urgent_next = 1'b1;
+        cand_pick   = make_cand(ROW_RFMPB, rfm_lock_q.bank);
+        urgent_pick = 1'b1;
       end else if (recfg_drain && !pc_raa_zero && rfm_enabled && all_closed && round_ok) begin
-        cand_next = make_cand(ROW_RFMAB, '0);
+        cand_pick = make_cand(ROW_RFMAB, '0);
       end else if (recfg_drain && !pc_raa_zero && !rfm_enabled && all_closed && refab_allowed) begin
-        cand_next = make_cand(ROW_REFAB, '0);
+        cand_pick = make_cand(ROW_REFAB, '0);
       end else if (!per_bank && (sid_owed != '0) && refab_allowed && all_idle) begin
-        cand_next = make_cand(ROW_REFAB, '0);
+        cand_pick = make_cand(ROW_REFAB, '0);
       end else if (per_bank && (sid_pb_ready != '0) && round_ok) begin
-        cand_next = make_cand(ROW_REFPB, bank_index_t'({pb_sid, pb_ba}));
+        cand_pick = make_cand(ROW_REFPB, bank_index_t'({pb_sid, pb_ba}));
       end else if (rfm_enabled && (rfm_idle_banks != '0) && round_ok) begin
-        cand_next = make_cand(ROW_RFMPB, first_bank(rfm_idle_banks));
+        cand_pick = make_cand(ROW_RFMPB, first_bank(rfm_idle_banks));
       end
     end
   end
+
+  assign cand_next   = refresh_grant ? '0 : cand_pick;
+  assign urgent_next = !refresh_grant && urgent_pick;
 
   // Bank holds
   logic [NUM_BANKS-1:0] hold_next;
