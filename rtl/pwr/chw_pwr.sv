@@ -3,7 +3,8 @@
 // close the open banks with PREab and send PDE or SRE through the slot packer.
 // Activity, reconfiguration or a register request brings the channel back with
 // PDX or SRX after the minimum stay, and the hold is released once tXP or tXS
-// has passed. During self-refresh the refresh timers are frozen.
+// has passed. During self-refresh the refresh timers are frozen, and during
+// power-down refresh waits until it is urgent, which is its wake.
 module chw_pwr
   import chw_pkg::*;
 (
@@ -42,6 +43,7 @@ module chw_pwr
 
     // Refresh, training and registers
     output logic pwr_refresh_self_refresh,
+    output logic pwr_refresh_power_down,
     output logic pwr_refresh_raa_clear,
     output pwr_state_e pwr_train_state,
     output pwr_status_t pwr_csr_status
@@ -99,8 +101,8 @@ module chw_pwr
   end
 
   // Refresh work stops an entry and wakes power-down, but it does not restart
-  // the idle time. It comes at least once per tREFI, so any idle time longer
-  // than that would otherwise never run out.
+  // the idle time. It comes at least once per tREFI when the channel is up, so
+  // any idle time longer than that would otherwise never run out.
   logic quiet;
   logic idle;
 
@@ -131,6 +133,7 @@ module chw_pwr
   logic [RAA_BITS-1:0] raa_limit_q;
   logic raa_clear_q;
   logic hold_q;
+  logic power_down_q;
   logic pd_entry_q;
   logic sr_entry_q;
 
@@ -335,13 +338,16 @@ module chw_pwr
       settle_q <= '0;
       guard_q <= '0;
       hold_q <= 1'b0;
+      power_down_q <= 1'b0;
       pd_entry_q <= 1'b0;
       sr_entry_q <= 1'b0;
     end else begin
       state_q <= state_next;
-      cand_q <= cand_next;
+      cand_q  <= cand_next;
       preab_q <= preab_next;
-      hold_q <= (state_next != STEP_ACTIVE);
+      hold_q  <= (state_next != STEP_ACTIVE);
+      if (pde_grant) power_down_q <= 1'b1;
+      else if (state_next == STEP_ACTIVE) power_down_q <= 1'b0;
       pd_entry_q <= pde_grant;
       sr_entry_q <= sre_grant;
 
@@ -373,6 +379,9 @@ module chw_pwr
   assign pwr_pack_cand = cand_q;
   assign pwr_pack_exit = cand_q.valid && (cand_q.req.cmd inside {ROW_PDX, ROW_SRX});
   assign pwr_refresh_self_refresh = (state_q == STEP_SELF_REFRESH);
+  // Power-down for refresh lasts through tXP, so that a catch-up REFab is
+  // chosen only once the request that woke the channel shows in its queue
+  assign pwr_refresh_power_down = power_down_q;
   assign pwr_refresh_raa_clear = raa_clear_q;
   assign pwr_train_state = state_report;
   assign pwr_csr_status = '{state: state_report, pd_entry: pd_entry_q, sr_entry: sr_entry_q};

@@ -38,6 +38,7 @@ module chw_refresh
     output logic refresh_recfg_raa_zero,
 
     input logic pwr_refresh_self_refresh,
+    input logic pwr_refresh_power_down,
     input logic pwr_refresh_raa_clear,
 
     output logic [1:0] refresh_csr_debt_alarm
@@ -151,6 +152,7 @@ module chw_refresh
         .rfm_recognized  (rfm_recognized_q),
         .thresholds      (thresholds_q),
         .self_refresh    (pwr_refresh_self_refresh),
+        .power_down      (pwr_refresh_power_down),
         .raa_clear       (pwr_refresh_raa_clear),
         .recfg_hold      (recfg_refresh_hold),
         .recfg_drain     (recfg_refresh_drain),

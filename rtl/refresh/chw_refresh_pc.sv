@@ -2,7 +2,9 @@
 // SID and a RAA counter per bank, and offers at most one REF or RFM candidate
 // per cycle, urgent work first with its banks held, then the ARFM drain, then
 // opportunistic work on idle banks. Ledgers and counters follow the registered
-// grant broadcast, so a command from any source is counted once.
+// grant broadcast, so a command from any source is counted once. In
+// power-down we let the debt grow to the urgency level and then pay it off
+// with REFab in either mode, so that one wake serves several tREFI.
 module chw_refresh_pc
   import chw_pkg::*;
   import chw_refresh_pkg::*;
@@ -29,6 +31,7 @@ module chw_refresh_pc
     input logic                                  rfm_recognized,
     input raa_thresholds_t                       thresholds,
     input logic                                  self_refresh,
+    input logic                                  power_down,
     input logic                                  raa_clear,
     input logic                                  recfg_hold,
     input logic                                  recfg_drain,
@@ -326,17 +329,30 @@ module chw_refresh_pc
   assign pb_ba = first_ba(sid_banks(sid_idle_banks, pb_sid));
   assign rfm_idle_banks = raa_above_imt & ~busy_banks;
 
+  // Catch-up after power-down or self-refresh
+  // Debt carried out of a power state is paid with REFab whenever every bank
+  // of the PC is idle, also in REFpb mode, because one REFab pays every SID
+  // in a single tRFCab. It ends once no SID owes a refresh.
+  logic catch_up_q;
+  logic catch_up;
+  logic catch_up_next;
+
+  assign catch_up = catch_up_q || power_down || self_refresh;
+  assign catch_up_next = refresh_enable && (sid_owed != '0) && catch_up;
+
   // Candidate selection, highest priority first
-  // The pick never looks at this cycle's grant. A granted candidate is
-  // replaced by none, and the next pick follows from the ledgers two cycles
-  // later.
+  // In power-down nothing is offered until a SID turns urgent, and that
+  // candidate wakes the channel. The pick never looks at this cycle's grant.
+  // A granted candidate is replaced by none, and the next pick follows from
+  // the ledgers two cycles later.
   logic pick_allowed;
   row_cand_t cand_pick;
   logic urgent_pick;
   row_cand_t cand_next;
   logic urgent_next;
 
-  assign pick_allowed = refresh_enable && !self_refresh && !recfg_hold && !grant_pending_q;
+  assign pick_allowed = refresh_enable && !self_refresh && !recfg_hold && !grant_pending_q &&
+      (!power_down || (sid_urgent != '0));
 
   always_comb begin
     cand_pick   = '0;
@@ -345,6 +361,9 @@ module chw_refresh_pc
       if (hold_all && all_closed) begin
         cand_pick   = make_cand(ROW_REFAB, '0);
         urgent_pick = 1'b1;
+      end else if (per_bank && catch_up && (sid_owed != '0) && refab_allowed && all_idle) begin
+        cand_pick   = make_cand(ROW_REFAB, '0);
+        urgent_pick = (sid_urgent != '0);
       end else if (lock_ready_banks != '0 && round_ok) begin
         cand_pick   = make_cand(ROW_REFPB, bank_index_t'({refpb_lock_q.sid, lock_ba}));
         urgent_pick = 1'b1;
@@ -407,6 +426,7 @@ module chw_refresh_pc
       hold_q <= '0;
       refpb_lock_q <= '0;
       rfm_lock_q <= '0;
+      catch_up_q <= 1'b0;
       round_wait_q <= '0;
       rfc_wait_q <= '0;
       grant_pending_q <= 1'b0;
@@ -417,6 +437,7 @@ module chw_refresh_pc
       hold_q <= hold_next;
       refpb_lock_q <= refresh_enable ? refpb_lock_next : '0;
       rfm_lock_q <= refresh_enable ? rfm_lock_next : '0;
+      catch_up_q <= catch_up_next;
       grant_pending_q <= own_grant;
       alarm_q <= (sid_alarm != '0);
 

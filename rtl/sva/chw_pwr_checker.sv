@@ -15,6 +15,7 @@ module chw_pwr_checker
     input logic                         pwr_pack_exit,
     input logic                         pack_pwr_grant,
     input logic                         pwr_refresh_self_refresh,
+    input logic                         pwr_refresh_power_down,
     input logic                         pwr_refresh_raa_clear,
     input pwr_status_t                  pwr_csr_status
 );
@@ -138,6 +139,20 @@ module chw_pwr_checker
       pwr_refresh_self_refresh == in_self_refresh_q)
   else $error("self-refresh level does not follow the SRE and SRX grants");
 
+  // The power-down level stays up after PDX until the hold is released
+  logic pd_exit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pd_exit_q <= 1'b0;
+    else if (exit_grant) pd_exit_q <= in_power_down_q;
+    else if (!pwr_txq_hold) pd_exit_q <= 1'b0;
+  end
+
+  a_power_down_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_refresh_power_down == (in_power_down_q || (pd_exit_q && pwr_txq_hold)))
+  else $error("power-down level does not follow the PDE and PDX grants and the hold");
+
   a_raa_clear :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 pwr_refresh_raa_clear == $past(
       exit_grant && in_self_refresh_q && stay_ck >= raasrf_ck
@@ -202,6 +217,7 @@ bind chw_pwr chw_pwr_checker u_chw_pwr_checker (
     .pwr_pack_exit           (pwr_pack_exit),
     .pack_pwr_grant          (pack_pwr_grant),
     .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+    .pwr_refresh_power_down  (pwr_refresh_power_down),
     .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
     .pwr_csr_status          (pwr_csr_status)
 );

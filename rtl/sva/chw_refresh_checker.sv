@@ -13,6 +13,12 @@ module chw_refresh_checker
     input logic                                      refresh_enable,
     input logic                                      recfg_hold,
     input logic                                      self_refresh,
+    input logic                                      power_down,
+    input logic                                      per_bank,
+    input logic                                      catch_up,
+    input logic                                      hold_all,
+    input logic                                      recfg_drain,
+    input logic           [      NUM_SIDS-1:0]       sid_urgent,
     input refresh_grant_t                            row_grant,
     input logic                                      refresh_grant,
     input row_cand_t                                 refresh_cand,
@@ -63,6 +69,19 @@ module chw_refresh_checker
       !refresh_enable || self_refresh
   ) |-> !refresh_cand.valid);
 
+  // Power-down: nothing until a SID is urgent, and REFab in REFpb mode only
+  // to catch up, for RAA or in a drain
+  a_power_down_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      power_down && (sid_urgent == '0) |=> !refresh_cand.valid)
+  else $error("refresh candidate in power-down below the urgency level");
+
+  a_refab_in_refpb_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      per_bank && !catch_up && !hold_all && !recfg_drain
+      |=> !(refresh_cand.valid && refresh_cand.req.cmd == ROW_REFAB))
+  else $error("REFab offered in REFpb mode outside a catch-up");
+
   a_idle_no_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) pc_idle |-> !refresh_cand.valid);
 
@@ -100,6 +119,12 @@ bind chw_refresh_pc chw_refresh_checker #(
     .refresh_enable    (refresh_enable),
     .recfg_hold        (recfg_hold),
     .self_refresh      (self_refresh),
+    .power_down        (power_down),
+    .per_bank          (per_bank),
+    .catch_up          (catch_up),
+    .hold_all          (hold_all),
+    .recfg_drain       (recfg_drain),
+    .sid_urgent        (sid_urgent),
     .row_grant         (row_grant),
     .refresh_grant     (refresh_grant),
     .refresh_cand      (refresh_cand),

@@ -172,6 +172,7 @@ module chw_channel
   logic                            pack_pwr_grant;
   logic                            pwr_txq_hold;
   logic                            pwr_refresh_self_refresh;
+  logic                            pwr_refresh_power_down;
   logic                            pwr_refresh_raa_clear;
   pwr_state_e                      pwr_train_state;
 
@@ -395,6 +396,7 @@ module chw_channel
       .recfg_refresh_drain     (recfg_refresh_drain),
       .refresh_recfg_raa_zero  (refresh_recfg_raa_zero),
       .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_power_down  (pwr_refresh_power_down),
       .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .refresh_csr_debt_alarm  (refresh_csr_debt_alarm)
   );
@@ -439,6 +441,7 @@ module chw_channel
       .pwr_pack_exit           (pwr_pack_exit),
       .pack_pwr_grant          (pack_pwr_grant),
       .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_power_down  (pwr_refresh_power_down),
       .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .pwr_train_state         (pwr_train_state),
       .pwr_csr_status          (pwr_csr_status)

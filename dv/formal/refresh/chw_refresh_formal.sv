@@ -14,6 +14,7 @@ module chw_refresh_formal
     parameter  bit PER_BANK       = 1'b0,
     parameter  bit MODE_SWITCH    = 1'b0,
     parameter  bit PULL_IN        = 1'b0,
+    parameter  bit POWER_DOWN     = 1'b0,
     parameter  bit CHECK_LEDGER   = 1'b1,
     parameter  bit CHECK_RAA      = 1'b0,
     parameter  bit CHECK_RFM      = 1'b0,
@@ -32,6 +33,7 @@ module chw_refresh_formal
     input logic       [MAX_BANKS-1:0] bank_demand          [2],
     input logic                       recfg_refresh_drain,
     input logic                       per_bank_next,
+    input logic                       power_down_next,
     input logic       [          1:0] cfg_arfm_level_next
 );
 
@@ -94,6 +96,32 @@ module chw_refresh_formal
     end
   end
 
+  // Power-down, when POWER_DOWN is set
+  // The channel enters only with no refresh candidate and leaves within
+  // WAKE_BOUND cycles once one appears, as the power unit does after its
+  // minimum stay. Nothing is granted meanwhile.
+  localparam int WAKE_BOUND = 3;
+
+  logic power_down_q;
+  logic any_cand;
+  logic [1:0] wake_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_down_q <= 1'b0;
+      wake_wait_q  <= '0;
+    end else begin
+      power_down_q <= POWER_DOWN && power_down_next;
+      wake_wait_q  <= (power_down_q && any_cand) ? wake_wait_q + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (power_down_next) assume ((g_pc[0].open_now == '0) && (g_pc[1].open_now == '0));
+    if (!power_down_q && any_cand) assume (!power_down_next);
+    if (power_down_q && any_cand && wake_wait_q == 2'(WAKE_BOUND - 1)) assume (!power_down_next);
+  end
+
   // Unit under proof
   pc_grants_t pack_pc_grants[2];
   logic [MAX_BANKS-1:0] pack_bank_open[2];
@@ -128,9 +156,12 @@ module chw_refresh_formal
       .recfg_refresh_drain     (recfg_refresh_drain),
       .refresh_recfg_raa_zero  (refresh_recfg_raa_zero),
       .pwr_refresh_self_refresh(1'b0),
+      .pwr_refresh_power_down  (power_down_q),
       .pwr_refresh_raa_clear   (1'b0),
       .refresh_csr_debt_alarm  (refresh_csr_debt_alarm)
   );
+
+  assign any_cand = refresh_pack_cand[0].valid || refresh_pack_cand[1].valid;
 
   // ARFM level change
   // The level moves only during a drain, after RAA has read zero for two
@@ -231,6 +262,7 @@ module chw_refresh_formal
 
     always_comb begin
       assume (grant_half[pc] < 3'(HALVES_PER_CYCLE));
+      if (power_down_q) assume (!pack_refresh_grant[pc] && !other_valid[pc]);
       if (pack_refresh_grant[pc]) begin
         assume (refresh_pack_cand[pc].valid && refresh_legal);
         assume (!other_valid[pc]);

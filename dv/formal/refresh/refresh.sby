@@ -10,6 +10,8 @@ debt_pb ledger_pb bmc
 window ledger_pull_in bmc
 progress_ab ledger_ab bmc
 progress_pb ledger_pb bmc
+debt_pd_ab ledger_pd_ab bmc
+debt_pd_pb ledger_pd_pb bmc
 
 [options]
 prove: mode prove
@@ -20,6 +22,8 @@ window: depth 40
 round_once: depth 32
 progress_ab: depth 40
 progress_pb: depth 40
+debt_pd_ab: depth 48
+debt_pd_pb: depth 40
 
 [engines]
 prove: abc pdr
@@ -28,6 +32,8 @@ bmc: abc bmc3
 [script]
 ledger_ab: read_slang -DFORMAL --top chw_refresh_formal -G PER_BANK=0 -G REFI_MIN=30 -G REFI_MAX=36 -F files.f
 ledger_pb: read_slang -DFORMAL --top chw_refresh_formal -G PER_BANK=1 -G REFI_MIN=30 -G REFI_MAX=36 -G PROGRESS_BOUND=16 -F files.f
+ledger_pd_ab: read_slang -DFORMAL --top chw_refresh_formal -G PER_BANK=0 -G POWER_DOWN=1 -G REFI_MIN=30 -G REFI_MAX=36 -F files.f
+ledger_pd_pb: read_slang -DFORMAL --top chw_refresh_formal -G PER_BANK=1 -G POWER_DOWN=1 -G REFI_MIN=30 -G REFI_MAX=36 -G PROGRESS_BOUND=16 -F files.f
 ledger_pull_in: read_slang -DFORMAL --top chw_refresh_formal -G MODE_SWITCH=1 -G PULL_IN=1 -G REFI_MIN=90 -G REFI_MAX=96 -F files.f
 ledger_switch: read_slang -DFORMAL --top chw_refresh_formal -G MODE_SWITCH=1 -G PULL_IN=1 -G REFI_MIN=30 -G REFI_MAX=36 -F files.f
 rfm: read_slang -DFORMAL --top chw_refresh_formal -G CHECK_LEDGER=0 -G CHECK_RFM=1 -F files.f
@@ -38,6 +44,8 @@ prep -top chw_refresh_formal
 flatten
 debt_ab: chformal -assert -remove c:* c:*debt_limit* %d c:*pull_in_limit* %d
 debt_pb: chformal -assert -remove c:* c:*debt_limit* %d c:*pull_in_limit* %d
+debt_pd_ab: chformal -assert -remove c:* c:*debt_limit* %d c:*pull_in_limit* %d c:*window_limit* %d c:*urgent_progress* %d
+debt_pd_pb: chformal -assert -remove c:* c:*debt_limit* %d c:*pull_in_limit* %d c:*window_limit* %d c:*urgent_progress* %d
 window: chformal -assert -remove c:* c:*window_limit* %d c:*pull_in_limit* %d
 round_clear: chformal -assert -remove c:* c:*refab_clears_round* %d
 round_clear_sid1: chformal -assert -remove c:* c:*refab_clears_round* %d

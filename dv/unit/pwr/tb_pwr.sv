@@ -40,6 +40,7 @@ module tb_pwr;
   logic pwr_pack_exit;
   logic pack_pwr_grant;
   logic pwr_refresh_self_refresh;
+  logic pwr_refresh_power_down;
   logic pwr_refresh_raa_clear;
   pwr_state_e pwr_train_state;
   pwr_status_t pwr_csr_status;
@@ -69,6 +70,7 @@ module tb_pwr;
       .pwr_pack_exit           (pwr_pack_exit),
       .pack_pwr_grant          (pack_pwr_grant),
       .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_power_down  (pwr_refresh_power_down),
       .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .pwr_train_state         (pwr_train_state),
       .pwr_csr_status          (pwr_csr_status)
@@ -191,13 +193,16 @@ module tb_pwr;
   bit expect_raa_clear = 1'b0;
   int pending_exit_ck = 0;
   bit hold_q = 1'b0;
+  bit pd_recovering = 1'b0;  // after PDX until the hold is released
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dev_state <= DEV_ACTIVE;
       hold_q <= 1'b0;
+      pd_recovering <= 1'b0;
       expect_raa_clear <= 1'b0;
     end else begin
+      if (!pwr_txq_hold) pd_recovering <= 1'b0;
       if (!raw_idle) last_busy <= cycle;
       last_busy_before <= last_busy;
       hold_q <= pwr_txq_hold;
@@ -286,6 +291,12 @@ module tb_pwr;
                dev_state.name());
         errors++;
       end
+      if (pwr_refresh_power_down != ((dev_state == DEV_POWER_DOWN) ||
+                                     (pd_recovering && pwr_txq_hold))) begin
+        $error("cycle %0d: power-down level %0b in %s", cycle, pwr_refresh_power_down,
+               dev_state.name());
+        errors++;
+      end
 
       // Grants
       if (pack_pwr_grant) begin
@@ -317,6 +328,7 @@ module tb_pwr;
             pending_exit_ck  <= int'(cfg_timing.xs);
           end else begin
             pending_exit_ck <= int'(cfg_timing.xp);
+            pd_recovering   <= 1'b1;
           end
           last_exit_grant <= cycle;
           dev_state <= DEV_ACTIVE;

@@ -3,9 +3,9 @@
 // of held banks), and a reference ledger written from the specification
 // checks the debt, the REFpb rounds, the rolling tREFI window and the RAA
 // counters of every bank against the design on every cycle. Self-refresh
-// stays are driven as the power unit and the slot packer drive them, and the
-// reference counts tREFI in the CK that the device spends outside
-// self-refresh.
+// stays and power-down are driven as the power unit and the slot packer
+// drive them, and the reference counts tREFI in the CK that the device
+// spends outside self-refresh.
 module tb_refresh
   import chw_pkg::*;
 #(
@@ -45,6 +45,7 @@ module tb_refresh
   logic recfg_refresh_drain;
   logic refresh_recfg_raa_zero;
   logic pwr_refresh_self_refresh;
+  logic pwr_refresh_power_down;
   logic pwr_refresh_raa_clear;
   logic [1:0] refresh_csr_debt_alarm;
 
@@ -70,6 +71,7 @@ module tb_refresh
       .recfg_refresh_drain     (recfg_refresh_drain),
       .refresh_recfg_raa_zero  (refresh_recfg_raa_zero),
       .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
+      .pwr_refresh_power_down  (pwr_refresh_power_down),
       .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .refresh_csr_debt_alarm  (refresh_csr_debt_alarm)
   );
@@ -119,6 +121,8 @@ module tb_refresh
   bit sr_level_next = 0;
   longint debt_check_from = 0;
   int stays = 0;
+  int wakes = 0;
+  longint power_down_cycles = 0;
 
   // Coverage
   int max_debt = 0;
@@ -439,6 +443,7 @@ module tb_refresh
 
     // Grants for this cycle. Only a power command goes out while the
     // device sleeps.
+    if (pwr_refresh_power_down) power_down_cycles++;
     for (int pc = 0; pc < 2; pc++) begin
       if (power_cmd != ROW_NOP) begin
         pack_refresh_grant[pc] = 1'b0;
@@ -446,7 +451,7 @@ module tb_refresh
         row_grant_next[pc].valid = 1'b1;
         row_grant_next[pc].req.cmd = power_cmd;
         row_grant_next[pc].half = half_t'(power_half);
-      end else if (device_in_sr) begin
+      end else if (device_in_sr || pwr_refresh_power_down) begin
         pack_refresh_grant[pc] = 1'b0;
         row_grant_next[pc] = '0;
       end else begin
@@ -477,6 +482,27 @@ module tb_refresh
     power_cmd  = ROW_SRX;
     power_half = exit_half;
     step();
+  endtask
+
+  function automatic int largest_ref_debt();
+    int largest = -1000;
+    for (int pc = 0; pc < 2; pc++)
+    for (int s = 0; s < NUM_SIDS; s++) if (ref_debt[pc][s] > largest) largest = ref_debt[pc][s];
+    return largest;
+  endfunction
+
+  function automatic bit any_candidate();
+    return refresh_pack_cand[0].valid || refresh_pack_cand[1].valid;
+  endfunction
+
+  // A granted candidate leaves for two cycles, so quiet means eight cycles
+  // without one
+  task automatic wait_refresh_quiet(int limit);
+    int quiet = 0;
+    for (int n = 0; n < limit && quiet < 8; n++) begin
+      step();
+      quiet = any_candidate() ? 0 : quiet + 1;
+    end
   endtask
 
   task automatic run(int cycles);
@@ -532,6 +558,7 @@ module tb_refresh
     recfg_refresh_hold = 1'b0;
     recfg_refresh_drain = 1'b0;
     pwr_refresh_self_refresh = 1'b0;
+    pwr_refresh_power_down = 1'b0;
     pwr_refresh_raa_clear = 1'b0;
     for (int pc = 0; pc < 2; pc++) begin
       pack_pc_grants[pc] = '0;
@@ -732,6 +759,36 @@ module tb_refresh
         run(3 * REFI_CK / 3);
         check(stays == 1500, $sformatf("1500 stays (%0d)", stays));
         check(ticks > 20, $sformatf("tREFI passed in the gaps (%0d)", ticks));
+      end
+
+      // Power-down with the debt left to grow to the urgency level, then paid
+      // with REFab in one wake, in REFpb and REFab mode
+      "power_down_catch_up": begin
+        automatic int urgent_debt = 16 * int'(cfg_refresh.urgent_level);
+        automatic int refpb_before;
+        act_percent = 0;
+        close_percent = 100;
+        demand_percent = 0;
+        for (int n = 0; n < 12; n++) begin
+          automatic int waited = 0;
+          cfg_refresh.per_bank = (n < 8);
+          refpb_before = refpb_count;
+          wait_refresh_quiet(5000);
+          pwr_refresh_power_down = 1'b1;
+          while (!any_candidate() && waited++ < 20 * REFI_CK) step();
+          check(largest_ref_debt() >= urgent_debt, $sformatf(
+                "wake %0d at a debt of %0d, urgency %0d", n, largest_ref_debt(), urgent_debt));
+          wakes++;
+          run(4);
+          pwr_refresh_power_down = 1'b0;
+          wait_refresh_quiet(20 * REFI_CK);
+          check(largest_ref_debt() < 16, $sformatf("debt paid in one wake (%0d left)",
+                                                   largest_ref_debt()));
+          check(refpb_count == refpb_before, "debt paid with REFab only");
+        end
+        check(max_debt <= urgent_debt + 16, $sformatf("debt held near the urgency level (%0d)",
+                                                      max_debt));
+        $display("power-down for %0d of %0d cycles, %0d wakes", power_down_cycles, cycle, wakes);
       end
 
       default: $fatal(1, "unknown scenario %s", scenario);

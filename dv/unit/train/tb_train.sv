@@ -272,6 +272,7 @@ module tb_train #(
       .recfg_refresh_drain     (recfg_refresh_drain[0]),
       .refresh_recfg_raa_zero  (refresh_recfg_raa_zero[0]),
       .pwr_refresh_self_refresh(1'b0),
+      .pwr_refresh_power_down  (1'b0),
       .pwr_refresh_raa_clear   (1'b0),
       .refresh_csr_debt_alarm  (refresh_csr_debt_alarm)
   );
