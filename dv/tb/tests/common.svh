@@ -88,6 +88,7 @@ task automatic run_named_test(string name);
     "pwr_regs": test_pwr_regs();
     "pwr_down": test_pwr_down();
     "pwr_down_refresh": test_pwr_down_refresh();
+    "pwr_residency": test_pwr_residency();
     "pwr_self_refresh": test_pwr_self_refresh();
     "pwr_sr_idle": test_pwr_sr_idle();
     "pwr_race": test_pwr_race();

@@ -1121,6 +1121,107 @@ task automatic test_pwr_train_wake();
   if (status[16+:2] != 0) tb_fail("the alignment found no edge");
 endtask
 
+// Halves between from_half and to_half that a channel spends in power-down,
+// from the PDE and PDX on its frame
+function automatic longint power_down_halves(int c, longint from_half, longint to_half);
+  longint down;
+  longint entered;
+  bit in_pd;
+  down = 0;
+  in_pd = 0;
+  entered = from_half;
+  foreach (decoders[c].log[k]) begin
+    cmd_entry_t e;
+    e = decoders[c].log[k];
+    if (e.half >= to_half) break;
+    if (e.kind == DEC_PDE) begin
+      entered = (e.half > from_half) ? e.half : from_half;
+      in_pd   = 1;
+    end else if (e.kind == DEC_PDX && in_pd) begin
+      if (e.half > from_half) down += e.half - entered;
+      in_pd = 0;
+    end
+  end
+  if (in_pd) down += to_half - entered;
+  return down;
+endfunction
+
+// Share of the time an idle channel spends in power-down at the standard
+// timing set, in REFab mode or with +PER_BANK=1 in REFpb mode. Refresh waits
+// in power-down until it is urgent (URGENT at its reset value of 4) and is
+// then paid in one wake. We run 21 tREFI and measure whole wake periods, from
+// the PDE after the first wake to the last PDE, so that no debt is carried
+// over the measured span. The specification aims at 80% or more.
+localparam int RESIDENCY_PD_IDLE = 32;
+localparam int RESIDENCY_REFI_COUNT = 16;
+localparam int RESIDENCY_TARGET_PERCENT = 80;
+
+task automatic test_pwr_residency();
+  longint start_half[NUM_CHANNELS];
+  longint run_half;
+  int per_bank;
+  int worst;
+  int alarms;
+  int refi_cycles;
+  per_bank = 0;
+  void'($value$plusargs("PER_BANK=%d", per_bank));
+  reset_dut();
+  if (per_bank) apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
+  init_zeroed(4096);
+  power_watch_start();
+  apb.write(REG_PWR_IDLE, pwr_idle_value(RESIDENCY_PD_IDLE, 0));
+  refi_cycles = int'(standard_timing().refi) / CK_PER_CYCLE;
+  wait_all_power(MODEL_POWER_DOWN, 20_000, "first power-down");
+  run_half = HALVES_PER_CYCLE * cycle;
+  run_and_watch_debt((RESIDENCY_REFI_COUNT + 5) * refi_cycles, worst);
+
+  foreach (channels[c]) begin
+    longint end_half;
+    longint down;
+    int permille;
+    int wakes;
+    int first_wake;
+    int first_entry;
+    int last_entry;
+    first_wake = decoders[c].find(DEC_PDX, -1, -1, run_half);
+    first_entry = (first_wake < 0) ? -1 : decoders[c].find(
+        DEC_PDE, -1, -1, decoders[c].log[first_wake].half);
+    if (first_entry < 0) begin
+      tb_fail($sformatf("channel %0d: no wake for refresh", c));
+      continue;
+    end
+    start_half[c] = decoders[c].log[first_entry].half;
+    last_entry = find_last(c, DEC_PDE, ALL_TIME);
+    end_half = decoders[c].log[last_entry].half;
+    wakes = count_kind(c, DEC_PDX, -1, start_half[c], end_half);
+    if (wakes < 2) begin
+      tb_fail($sformatf("channel %0d: %0d wakes in %0d tREFI", c, wakes, RESIDENCY_REFI_COUNT));
+      continue;
+    end
+    down = power_down_halves(c, start_half[c], end_half);
+    permille = int'(1000 * down / (end_half - start_half[c]));
+    check_quiet_exits(c, run_half);
+    $display(
+        "tb_hbmc: %s mode, channel %0d: %0d.%0d%% of %0d cycles in power-down over %0d wakes, %0d REFab and %0d REFpb on PC0",
+        per_bank ? "REFpb" : "REFab", c, permille / 10, permille % 10,
+        (end_half - start_half[c]) / HALVES_PER_CYCLE, wakes,
+        count_kind(c, DEC_REFAB, 0, start_half[c], end_half),
+        count_kind(c, DEC_REFPB, 0, start_half[c], end_half));
+    if (permille < 10 * RESIDENCY_TARGET_PERCENT)
+      tb_fail($sformatf(
+              "channel %0d: %0d.%0d%% in power-down, below %0d%%",
+              c,
+              permille / 10,
+              permille % 10,
+              RESIDENCY_TARGET_PERCENT
+              ));
+  end
+  err_count(EVT_REFRESH_ALARM, alarms);
+  $display("tb_hbmc: largest refresh debt %0d", worst);
+  if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
+  if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+endtask
+
 // Polls a register until the masked bits read 0
 task automatic wait_status_bits(bit [15:0] addr, bit [31:0] mask, int max_cycles, string what);
   bit [31:0] value;
