@@ -333,3 +333,39 @@ method. The rows give the cases found then and while the change was tested.
      - Up to four due banks of the SID are held together and the first to close is refreshed.
      - ``refresh_*``, ``top_refresh_*``
 
+Refresh in power-down and self-refresh
+--------------------------------------
+
+Postponing refresh in power-down, counting self-refresh in CK and taking the
+grant out of the refresh and power-state picks were reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - REFpb mode, large build, idle channel: every tREFI each of the four SIDs of a PC owes a round, each owed SID wakes power-down, and the 128 REFpb of the channel spaced by tRREFD keep it awake (59.3% of the time in power-down, by ``top_pwr_residency_refpb_large`` run on the earlier design).
+     - medium
+     - In power-down refresh waits until a SID is urgent, and the debt carried out of power-down or self-refresh is paid with REFab whenever every bank of the PC is idle, in either mode.
+     - ``refresh_power_down_catch_up*``; ``top_pwr_residency_*``
+   * - Q2
+     - SRE granted on half-slot 4 and SRX on half-slot 0, stays of a few cycles back to back: the controller's tREFI timer stops for whole cycles, the device runs 2 CK longer per stay, and after about 2,800 stays at the standard tREFI the device owes one more REFab than the controller counts.
+     - high
+     - The timer counts the CK outside self-refresh, adding 3 + e - x CK in the cycle after the SRX grant from the SRE and SRX halves of the grant broadcast.
+     - ``refresh_self_refresh_stays*`` (fails with the correction removed); ``top_pwr_self_refresh_*``
+   * - Q3
+     - A read arrives in power-down while some debt is owed. The PDX is granted, and the catch-up picks a REFab before the read reaches its queue, so the read waits a whole tRFCab.
+     - medium
+     - The power-down level given to refresh stays up until the queue hold is released after tXP, when the read's request is queued and the PC is no longer idle.
+     - ``top_pwr_down_*`` (read latency), ``pwr_*`` (``a_power_down_level``)
+   * - Q4
+     - The refresh candidate and the power command were chosen with this cycle's grant inside their priority logic, so the path from a candidate flop through the slot packer's grant ran on through the whole pick.
+     - medium
+     - Both units pick without the grant, and the grant only selects between that pick and no candidate (the refresh unit) or between the two possible next steps (the power unit).
+     - every ``pwr_*``, ``refresh_*`` and ``top_pwr_*`` test; synthesis not rerun
+

@@ -518,8 +518,11 @@ valid on AR, AW or W of either of its ports wakes it, and the request is served
 once the exit time has passed. While the device is in either state the command
 bus carries RNOP and CNOP with valid parity, and after PDX or SRX it carries the
 same NOPs through tXP or tXS. The table gives the latency of a single read from
-its AR handshake to its first R beat at RL 16 with the standard timing set,
-measured by the top-level tests ``top_pwr_down`` and ``top_pwr_self_refresh`` (``make test TESTS=top_pwr``).
+its AR handshake to its first R beat at RL 16 with the standard timing set.
+The power-state rows were measured in both builds by the top-level tests
+``top_pwr_down_*``, ``top_pwr_self_refresh_*`` and ``top_pwr_sr_idle_*``
+(``make test TESTS=top_pwr``), and the page-hit row by ``top_latency_*``. No
+test of this revision prints the bank-closed figure.
 
 .. list-table::
    :header-rows: 1
@@ -531,13 +534,41 @@ measured by the top-level tests ``top_pwr_down`` and ``top_pwr_self_refresh`` (`
    * - active, bank closed
      - 25
    * - power-down
-     - 28
+     - 29
    * - self-refresh (tXS 382 CK)
-     - 152
+     - 153 to 154
 
 The exit latency is bounded by the minimum stay (PWR_MIN) plus tXP or tXS plus
 the activate and read latency of a closed bank. A request that arrives in the
 cycle of the PDE or SRE grant is served after a legal exit.
+
+An idle channel in power-down wakes for refresh only when the debt of a SID
+reaches REFRESH.URGENT tREFI. It then pays the whole debt with REFab, in REFpb
+mode too, and enters power-down again as soon as the last REFab allows, so
+with URGENT 4 it wakes once every four tREFI. Each wake sends URGENT REFab per
+PC, or one more if a tREFI ends during the wake. A request that arrives while
+the channel catches up waits for the REFab in progress. Once the request is
+queued no further catch-up REFab starts, and only the usual urgent refresh
+goes ahead of it.
+
+The table gives the share of cycles that an idle channel spends in
+power-down with the standard timing set, PWR_IDLE.PD 32 and URGENT 4, over
+four whole wake periods (16 tREFI), as printed by the tests
+``top_pwr_residency_*`` (``make test TESTS=top_pwr_residency``). The aim is
+80% or more in both modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Refresh mode
+     - Large build (each channel)
+     - Small build
+   * - REFab
+     - 93.2%
+     - 93.2%
+   * - REFpb
+     - 93.2%
+     - 93.2%
 
 Where requests meet
 -------------------

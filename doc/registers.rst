@@ -163,7 +163,7 @@ Scheduler and refresh
      - URGENT [7:4]
      - RW
      - 4
-     - postponed REFab equivalents at which refresh turns urgent
+     - postponed REFab equivalents at which refresh turns urgent and a channel in power-down wakes to refresh; values above 8 act as 8
    * -
      -
      - DEV_RFM [8], DEV_ARFM [9]

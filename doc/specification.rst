@@ -366,6 +366,31 @@ stop all traffic to the SID, which is the whole PC in the small build. The REFab
 command boundary and the debt carries over. A completed round waits tRFCpb
 before the next REFpb or RFM.
 
+The tREFI timer counts the CK that the device spends outside self-refresh.
+Refresh cannot issue during a stay, and the device stops and restarts its own
+count at the CK of SRE and SRX on the pins. The timer therefore counts the
+whole cycle of the SRE grant, stands still from the next cycle up to and
+including the SRX grant cycle, and adds 3 + *e* - *x* CK in the cycle after
+the SRX grant, where *e* and *x* are the CK of SRE and SRX within their
+cycles (half-slot / 2, taken from the grant broadcast). For example, SRE on
+half-slot 4 and SRX on half-slot 0 add 5 CK in that cycle. The debt is then
+the device's after any number of stays, and within a stay it may be ahead by
+one tREFI.
+
+In power-down refresh is postponed. While ``pwr_refresh_power_down`` is high
+a PC offers no candidate until the debt of one of its SIDs reaches the urgency
+level (REFRESH.URGENT tREFI, at least one). That candidate wakes the channel.
+From the first power-down or self-refresh cycle in which a SID owes a refresh
+until no SID owes one, the PC catches up: whenever every bank of the PC is idle
+(closed, with no queued request) and every SID can pay, it offers REFab, in
+REFpb mode too, ahead of urgent REFpb rounds. A REFab pays every SID in one
+tRFCab and clears the rounds, where REFpb would need 16 commands per SID. Under
+traffic the usual rules apply, so a catch-up REFab waits for an idle moment.
+For example, with the standard timing set (tREFI 5,571 CK, about 1,857
+cycles), tRFCab 372 CK and URGENT 4, an idle channel sleeps about four tREFI,
+wakes, sends four REFab per PC in about 500 cycles and enters power-down
+again at once, because refresh does not restart the idle time.
+
 Each bank has a RAA counter. ACT adds one, RFM subtracts RAAIMT and REF
 subtracts RAADEC, both floored at zero. ACT to a bank is blocked at RAAMMT, and
 RFMpb or RFMab is scheduled from RAAIMT upward. The thresholds come from a
@@ -677,9 +702,12 @@ The channel is idle in a cycle when all of the following hold:
 The unit registers these inputs, so it sees the channel one cycle late. The
 idle time counts consecutive cycles without traffic, reconfiguration or
 training. A refresh candidate blocks an entry and wakes power-down, but it does
-not restart the idle time. Refresh comes at least once per tREFI (about 1,860
-cycles at tCK 0.7 ns), so an idle time longer than that would otherwise never
-run out. An SR_EXIT write restarts the idle time.
+not restart the idle time. An active channel sees refresh at least once per
+tREFI (about 1,860 cycles at tCK 0.7 ns), so an idle time longer than that
+would otherwise never run out. In power-down refresh offers a candidate only
+once it is urgent, as described under refresh, so an idle channel wakes for
+refresh once every URGENT tREFI and goes back to sleep when the debt is paid.
+An SR_EXIT write restarts the idle time.
 
 Entry
 ~~~~~
@@ -728,7 +756,7 @@ Wakes and exit
    * - reconfiguration work (an update of this channel or an ARFM change)
      - PDX
      - SRX
-   * - refresh or RFM candidate
+   * - refresh candidate (offered in power-down only once urgent)
      - PDX
      - stays, with refresh frozen
    * - training work
@@ -782,13 +810,18 @@ Refresh across self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``pwr_refresh_self_refresh`` is high from the cycle after the SRE grant up to
-and including the SRX grant cycle. Over that time the tREFI timer stops and no
-refresh starts, so the debt at entry is carried across self-refresh, as the
-refresh section of the HBM3 operations chapter requires. An entry waits until
-no refresh candidate is pending, so a channel never enters self-refresh with
-refresh urgent.
-The device stops counting at the SRE on the pins, and when SRE sits on
-half-slot 2 or 4 the device runs 1 or 2 CK longer per stay than the controller.
+and including the SRX grant cycle. ``pwr_refresh_power_down`` is high from the
+cycle after the PDE grant and falls with the queue hold after PDX, in the
+first cycle in which PWR_STATUS reads ACTIVE again. It stays high through tXP,
+when nothing can issue anyway, so that a catch-up REFab is chosen only after
+the request that woke the channel is in its queue. Over a self-refresh stay
+no refresh starts and the tREFI timer counts only the CK before SRE and after
+SRX on the pins, so the debt at entry is carried across self-refresh, as the
+refresh section of the HBM3 operations chapter requires.
+An entry waits until no refresh candidate is pending, so a channel never
+enters self-refresh with refresh urgent. A self-refresh entered from
+power-down first leaves it, pays the postponed debt with REFab, and then
+sends SRE.
 
 RAA is cleared after a long enough stay. ``pwr_refresh_raa_clear`` pulses in the
 cycle after an SRX grant in cycle *x* when the SRE grant was in cycle *e* and

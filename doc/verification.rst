@@ -72,7 +72,7 @@ Test levels
      - every single-pin error and 600 double errors against reedsolo, WL and RL placement at many values, DBIac and its resets, DPAR, completion-FIFO pressure, RMW routing
    * - ``refresh.list``
      - ``chw_refresh``, ``chw_recfg``
-     - REFab interrupting a round, mode switches, debt limits, a busy SID, RAA and RFM, every Table 37 row, initialization, updates, ARFM change, the training race, reset in an MRS sequence
+     - REFab interrupting a round, mode switches, debt limits, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up, initialization, updates, ARFM change, the training race, reset in an MRS sequence
    * - ``csr.list``
      - ``chw_csr``
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
@@ -90,7 +90,7 @@ Test levels
      - both builds: alignment on every PC at several edges, long sweeps across tREFI, missing edges, deskew eyes and failures, periodic windows under traffic with their length and gap, races with updates and ARFM changes, resets in a sweep and in a window, training at initialization, registers
    * - ``power.list``
      - ``chw_hbmc``
-     - both builds: power-down and its exit with and without CA parity, refresh through long power-down, self-refresh around tRAASRF, entry races, updates and ARFM changes in self-refresh, resets in each state, registers
+     - both builds: power-down and its exit with and without CA parity, refresh through long power-down, the power-down residency of an idle channel in each refresh mode, self-refresh around tRAASRF, entry races, updates and ARFM changes in self-refresh, resets in each state, registers
    * - ``sched.list``
      - ``chw_hbmc``
      - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, resets in each
