@@ -48,11 +48,11 @@ module chw_refresh
   localparam int ACC_BITS = REFI_BITS + 1;
 
   // tREFI timer, in CK so that the average interval is exact
-  // The timer stands still from the cycle after the SRE grant up to the SRX
-  // grant, but the device stops and restarts at the CK that SRE and SRX take
-  // on the pins. The broadcast shows the SRX half one cycle after its grant,
-  // so that cycle counts the three CK of its own plus the CK that the
-  // device ran after SRE, less the CK that it waited before SRX.
+  // The timer counts the whole SRE grant cycle and stands still from the
+  // next cycle up to the SRX grant, but the device stops and restarts at the
+  // CK that SRE and SRX take on the pins. The cycle after the SRX grant,
+  // which sees its half in the broadcast, counts 3 + e - x CK: its own three,
+  // plus the 3 - x after SRX, less the 3 - e after SRE counted before.
   typedef logic [1:0] ck_in_cycle_t;
 
   logic [ACC_BITS-1:0] refi_acc_q;
