@@ -3,7 +3,8 @@
 // close the open banks with PREab and send PDE or SRE through the slot packer.
 // Activity, reconfiguration or a register request brings the channel back with
 // PDX or SRX after the minimum stay, and the hold is released once tXP or tXS
-// has passed. During self-refresh the refresh timers are frozen.
+// has passed. During self-refresh the refresh timers are frozen, and during
+// power-down refresh waits until it is urgent, which is its wake.
 module chw_pwr
   import chw_pkg::*;
 (
@@ -42,6 +43,7 @@ module chw_pwr
 
     // Refresh, training and registers
     output logic pwr_refresh_self_refresh,
+    output logic pwr_refresh_power_down,
     output logic pwr_refresh_raa_clear,
     output pwr_state_e pwr_train_state,
     output pwr_status_t pwr_csr_status
@@ -99,8 +101,8 @@ module chw_pwr
   end
 
   // Refresh work stops an entry and wakes power-down, but it does not restart
-  // the idle time. It comes at least once per tREFI, so any idle time longer
-  // than that would otherwise never run out.
+  // the idle time. It comes at least once per tREFI when the channel is up, so
+  // any idle time longer than that would otherwise never run out.
   logic quiet;
   logic idle;
 
@@ -131,6 +133,7 @@ module chw_pwr
   logic [RAA_BITS-1:0] raa_limit_q;
   logic raa_clear_q;
   logic hold_q;
+  logic power_down_q;
   logic pd_entry_q;
   logic sr_entry_q;
 
@@ -167,67 +170,78 @@ module chw_pwr
   assign exit_load = ((state_q == STEP_POWER_DOWN) ? EXIT_BITS'(cfg_timing.xp) :
       EXIT_BITS'(cfg_timing.xs)) + EXIT_BITS'(HALF_MARGIN_CK);
 
+  // The step after a grant is chosen beforehand, and the grant only selects it
+  pwr_step_e state_hold;
+  pwr_step_e state_granted;
+  row_cand_t cand_hold;
+
   always_comb begin
-    state_next = state_q;
+    state_hold = state_q;
     unique case (state_q)
       STEP_ACTIVE: begin
-        if (idle && !csr_pwr_sr_exit && (want_sr || pd_due_q)) state_next = STEP_CLOSE;
+        if (idle && !csr_pwr_sr_exit && (want_sr || pd_due_q)) state_hold = STEP_CLOSE;
       end
 
       STEP_CLOSE: begin
-        if (cancel) state_next = STEP_ACTIVE;
-        else if (banks_closed) state_next = STEP_ENTER;
+        if (cancel) state_hold = STEP_ACTIVE;
+        else if (banks_closed) state_hold = STEP_ENTER;
       end
 
       STEP_ENTER: begin
-        if (pde_grant) state_next = STEP_POWER_DOWN;
-        else if (sre_grant) state_next = STEP_SELF_REFRESH;
-        else if (cancel) state_next = STEP_ACTIVE;
+        if (cancel) state_hold = STEP_ACTIVE;
       end
 
-      STEP_POWER_DOWN, STEP_SELF_REFRESH: begin
-        if (grant) begin
-          state_next = (exit_load <= EXIT_BITS'(CK_PER_CYCLE)) ? STEP_ACTIVE : STEP_RECOVER;
-        end
-      end
+      STEP_POWER_DOWN, STEP_SELF_REFRESH: ;
 
       STEP_RECOVER: begin
-        if (exit_q <= EXIT_BITS'(CK_PER_CYCLE)) state_next = STEP_ACTIVE;
+        if (exit_q <= EXIT_BITS'(CK_PER_CYCLE)) state_hold = STEP_ACTIVE;
       end
 
-      default: state_next = STEP_ACTIVE;
+      default: state_hold = STEP_ACTIVE;
     endcase
   end
+
+  always_comb begin
+    unique case (state_q)
+      STEP_ENTER: state_granted = (cand_q.req.cmd == ROW_SRE) ? STEP_SELF_REFRESH : STEP_POWER_DOWN;
+      default: begin
+        state_granted = (exit_load <= EXIT_BITS'(CK_PER_CYCLE)) ? STEP_ACTIVE : STEP_RECOVER;
+      end
+    endcase
+  end
+
+  assign state_next = grant ? state_granted : state_hold;
 
   // Power command candidate
   // An entry candidate is withdrawn on any wake. An exit candidate stays
-  // until it is granted.
+  // until it is granted. Every candidate leaves at its grant.
   always_comb begin
-    cand_next = '0;
-    unique case (state_next)
+    cand_hold = '0;
+    unique case (state_hold)
       STEP_ENTER: begin
-        cand_next.valid   = 1'b1;
-        cand_next.req.cmd = want_sr ? ROW_SRE : ROW_PDE;
+        cand_hold.valid   = 1'b1;
+        cand_hold.req.cmd = want_sr ? ROW_SRE : ROW_PDE;
       end
       STEP_POWER_DOWN: begin
-        cand_next.valid = (state_q == STEP_POWER_DOWN) && (cand_q.valid || (wake_pd && stay_done));
-        cand_next.req.cmd = ROW_PDX;
+        cand_hold.valid   = cand_q.valid || (wake_pd && stay_done);
+        cand_hold.req.cmd = ROW_PDX;
       end
       STEP_SELF_REFRESH: begin
-        cand_next.valid = (state_q == STEP_SELF_REFRESH) &&
-            (cand_q.valid || (wake_sr && stay_done));
-        cand_next.req.cmd = ROW_SRX;
+        cand_hold.valid   = cand_q.valid || (wake_sr && stay_done);
+        cand_hold.req.cmd = ROW_SRX;
       end
-      default: cand_next = '0;
+      default: cand_hold = '0;
     endcase
   end
+
+  assign cand_next = grant ? '0 : cand_hold;
 
   // PREab candidates, one per PC with an open bank, each withdrawn at its grant
   always_comb begin
     for (int pc = 0; pc < 2; pc++) begin
       preab_next[pc] = '0;
       preab_next[pc].req.cmd = ROW_PREAB;
-      preab_next[pc].valid = (state_q == STEP_CLOSE) && (state_next == STEP_CLOSE) &&
+      preab_next[pc].valid = (state_q == STEP_CLOSE) && (state_hold == STEP_CLOSE) &&
           (preab_q[pc].valid ? !pack_pwr_row_grant[pc] :
            (settle_q == '0) && (guard_q[pc] == '0) && bank_open_q[pc]);
     end
@@ -324,13 +338,16 @@ module chw_pwr
       settle_q <= '0;
       guard_q <= '0;
       hold_q <= 1'b0;
+      power_down_q <= 1'b0;
       pd_entry_q <= 1'b0;
       sr_entry_q <= 1'b0;
     end else begin
       state_q <= state_next;
-      cand_q <= cand_next;
+      cand_q  <= cand_next;
       preab_q <= preab_next;
-      hold_q <= (state_next != STEP_ACTIVE);
+      hold_q  <= (state_next != STEP_ACTIVE);
+      if (pde_grant) power_down_q <= 1'b1;
+      else if (state_next == STEP_ACTIVE) power_down_q <= 1'b0;
       pd_entry_q <= pde_grant;
       sr_entry_q <= sre_grant;
 
@@ -362,6 +379,9 @@ module chw_pwr
   assign pwr_pack_cand = cand_q;
   assign pwr_pack_exit = cand_q.valid && (cand_q.req.cmd inside {ROW_PDX, ROW_SRX});
   assign pwr_refresh_self_refresh = (state_q == STEP_SELF_REFRESH);
+  // Power-down for refresh lasts through tXP, so that a catch-up REFab is
+  // chosen only once the request that woke the channel shows in its queue
+  assign pwr_refresh_power_down = power_down_q;
   assign pwr_refresh_raa_clear = raa_clear_q;
   assign pwr_train_state = state_report;
   assign pwr_csr_status = '{state: state_report, pd_entry: pd_entry_q, sr_entry: sr_entry_q};
