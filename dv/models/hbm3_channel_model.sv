@@ -17,7 +17,10 @@
 // - A write with a DPAR error is still written. DERR is high for the CK that
 //   held the failed UI, except in WDQS-to-CK mode where it carries the phase
 //   detector (high = Early, when the WDQS code is below the injected edge)
-//   for every CK with WDQS running.
+//   for every CK with WDQS running. After set_wdqs_period the detector repeats
+//   every CK: codes from the edge up to half a CK above it read Late, the
+//   next half CK reads Early, and so on in both directions. Noise flips each
+//   DERR bit within a given distance of any transition with a given chance.
 // - WDQS2CK is MR8 OP3, as the HBM3 operations chapter puts it;
 //   set_wdqs2ck_bit moves it.
 // - RFMpb follows REFpb for tRRD and tRREFD, because RFM is scheduled with the
@@ -27,7 +30,8 @@
 //   after set_write_eye_stuck, an off-eye write stores them low, so that a
 //   write and a read both off their eyes do not pass. Groups follow Tables 38
 //   and 39, with ECC in T0, DPAR in T1, DBI in T2 and T5 and, on reads, SEV
-//   in T3.
+//   in T3. A DBI pin given its own eye (set_dbi_eye) follows that eye at its
+//   group's codes instead of the group's eye.
 // - WDQS pulses are counted per PC, two per CK with wdqs_run high in
 //   WDQS-to-CK mode. Run bits outside the mode and cycles whose run bits
 //   differ are counted apart.
@@ -58,6 +62,10 @@
 //   set_refresh_device(refresh_cfg_t)   the same, from the refresh registers
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
+//   set_wdqs_period(pc, half_ck)    codes per half CK, 0 for a single edge
+//   set_wdqs_noise(pc, width, percent)
+//   set_dbi_eye(pc, lane, write_low, write_high, read_low, read_high),
+//   clear_dbi_eyes()
 //   set_read_eye(pc, group, low, high), set_write_eye(pc, group, low, high)
 //   set_write_eye_stuck(bit)        off-eye writes store the group's pins low
 //                                   instead of inverted
@@ -72,6 +80,8 @@
 //   log_size(), log_entry(index), log_clear(), set_log_limit(entries)
 //                                   the log keeps the newest entries, 100000 by default
 //   refresh_debt(pc, sid), refresh_round_mask(pc, sid), refresh_window(pc, sid),
+//   refresh_next_due()              half of the next tREFI accrual, -1 in
+//                                   self-refresh
 //   raa_count(pc, bank), arfm_level(), mr_value(address), now_half(),
 //   bank_open(pc, bank), power_state()
 //   backdoor_write(pc, bank, row, col, burst), backdoor_read(...), backdoor_written(...)
@@ -110,6 +120,9 @@ module hbm3_channel_model
   cmd_log_t command_log[$];
   int log_limit = 100_000;
   int wdqs_edge[MAX_PCS] = '{128, 128};
+  int wdqs_half_ck[MAX_PCS] = '{0, 0};
+  int wdqs_noise_width[MAX_PCS] = '{0, 0};
+  int wdqs_noise_percent[MAX_PCS] = '{0, 0};
   longint wdqs_pulses[MAX_PCS] = '{0, 0};
   longint wdqs_stray_ck[MAX_PCS] = '{0, 0};
   longint wdqs_split_cycles[MAX_PCS] = '{0, 0};
@@ -554,9 +567,29 @@ module hbm3_channel_model
       if (wdqs_training())
         for (int ck = 0; ck < CK_PER_CYCLE; ck++)
         derr_next[pc][ck] = phy_delay[pc].wdqs_run[ck] &&
-              (int'(phy_delay[pc].wdqs_code) < wdqs_edge[pc]);
+            wdqs_early(pc, int'(phy_delay[pc].wdqs_code));
       count_wdqs(pc);
     end
+  endfunction
+
+  // Phase detector of one CK, with the noise near a transition
+  function automatic bit wdqs_early(int pc, int code);
+    int half = wdqs_half_ck[pc];
+    int offset = code - wdqs_edge[pc];
+    int distance;
+    bit early;
+    if (half <= 0) begin
+      early = offset < 0;
+      distance = (offset < 0) ? -offset - 1 : offset;
+    end else begin
+      int phase = ((offset % (2 * half)) + 2 * half) % (2 * half);
+      int inside_band = phase % half;
+      early = phase >= half;
+      distance = (inside_band < half - inside_band - 1) ? inside_band : half - inside_band - 1;
+    end
+    if (distance < wdqs_noise_width[pc] && $urandom_range(99) < wdqs_noise_percent[pc])
+      early = !early;
+    return early;
   endfunction
 
   function automatic void count_wdqs(int pc);
@@ -694,6 +727,28 @@ module hbm3_channel_model
     wdqs_edge[pc] = code;
   endfunction
 
+  function automatic void set_wdqs_period(int pc, int half_ck);
+    wdqs_half_ck[pc] = half_ck;
+  endfunction
+
+  function automatic void set_wdqs_noise(int pc, int width, int percent);
+    wdqs_noise_width[pc]   = width;
+    wdqs_noise_percent[pc] = percent;
+  endfunction
+
+  function automatic void set_dbi_eye(int pc, int lane, int write_low, int write_high, int read_low,
+                                      int read_high);
+    data_bus.dbi_eye_set[pc][lane] = 1'b1;
+    data_bus.dbi_write_eye_low[pc][lane] = write_low;
+    data_bus.dbi_write_eye_high[pc][lane] = write_high;
+    data_bus.dbi_read_eye_low[pc][lane] = read_low;
+    data_bus.dbi_read_eye_high[pc][lane] = read_high;
+  endfunction
+
+  function automatic void clear_dbi_eyes();
+    for (int pc = 0; pc < MAX_PCS; pc++) data_bus.dbi_eye_set[pc] = '0;
+  endfunction
+
   function automatic void set_read_eye(int pc, int group, int low, int high);
     data_bus.read_eye_low[pc][group]  = low;
     data_bus.read_eye_high[pc][group] = high;
@@ -807,6 +862,10 @@ module hbm3_channel_model
 
   function automatic int refresh_window(int pc, int sid);
     return ledger.window_count(pc, sid, HALVES_PER_CYCLE * frame);
+  endfunction
+
+  function automatic longint refresh_next_due();
+    return ledger.frozen ? -1 : ledger.next_accrual;
   endfunction
 
   function automatic int raa_count(int pc, int bank);

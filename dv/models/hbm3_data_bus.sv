@@ -82,6 +82,12 @@ package hbm3_data_pkg;
     // Off-eye writes store the group's pins low instead of inverted, so a
     // write and a read both off their eyes do not cancel
     bit write_eye_stuck;
+    // A DBI pin with an eye of its own, at the codes of its group
+    logic [DBI_BITS-1:0] dbi_eye_set[MAX_PCS];
+    int dbi_write_eye_low[MAX_PCS][DBI_BITS];
+    int dbi_write_eye_high[MAX_PCS][DBI_BITS];
+    int dbi_read_eye_low[MAX_PCS][DBI_BITS];
+    int dbi_read_eye_high[MAX_PCS][DBI_BITS];
 
     // Read injections, each for a number of bursts (negative: every burst)
     pin_fault_t pin_faults[MAX_PCS][$];
@@ -96,6 +102,7 @@ package hbm3_data_pkg;
       storage = memory;
       write_eye_stuck = 1'b0;
       for (int pc = 0; pc < MAX_PCS; pc++) begin
+        dbi_eye_set[pc] = '0;
         for (int group = 0; group < DESKEW_GROUPS; group++) begin
           read_eye_low[pc][group]   = 0;
           read_eye_high[pc][group]  = 255;
@@ -189,22 +196,32 @@ package hbm3_data_pkg;
     // Pins of every group whose code lies off its eye are inverted
     function ui_pins_t skew(ui_pins_t pins, int pc, phy_delay_t delay, bit write);
       for (int group = 0; group < DESKEW_GROUPS; group++) begin
+        logic [DBI_BITS-1:0] dbi_pins = GROUP_DBI[group] & ~dbi_eye_set[pc];
         bit bad = write ? off_eye(
             delay.wr_code[group], write_eye_low[pc][group], write_eye_high[pc][group]
         ) : off_eye(
             delay.rd_code[group], read_eye_low[pc][group], read_eye_high[pc][group]
         );
+        for (int lane = 0; lane < DBI_BITS; lane++) begin
+          bit lane_bad;
+          if (!GROUP_DBI[group][lane] || !dbi_eye_set[pc][lane]) continue;
+          lane_bad = write ? off_eye(delay.wr_code[group], dbi_write_eye_low[pc][lane],
+                                     dbi_write_eye_high[pc][lane]) : off_eye(
+              delay.rd_code[group], dbi_read_eye_low[pc][lane], dbi_read_eye_high[pc][lane]);
+          if (lane_bad && write && write_eye_stuck) pins.dbi[lane] = 1'b0;
+          else if (lane_bad) pins.dbi[lane] = ~pins.dbi[lane];
+        end
         if (!bad) continue;
         if (write && write_eye_stuck) begin
           pins.dq &= ~GROUP_DQ[group];
           pins.ecc &= ~GROUP_ECC[group];
-          pins.dbi &= ~GROUP_DBI[group];
+          pins.dbi &= ~dbi_pins;
           pins.dpar &= ~GROUP_DPAR[group];
           continue;
         end
         pins.dq ^= GROUP_DQ[group];
         pins.ecc ^= GROUP_ECC[group];
-        pins.dbi ^= GROUP_DBI[group];
+        pins.dbi ^= dbi_pins;
         pins.dpar ^= GROUP_DPAR[group];
         if (!write && GROUP_SEV[group]) pins.sev = ~pins.sev;
       end

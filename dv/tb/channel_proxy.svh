@@ -20,6 +20,8 @@ virtual class channel_proxy;
   pure virtual function int violation_total();
   pure virtual function int refresh_debt(int pc, int sid);
   pure virtual function int raa_count(int pc, int bank);
+  // Half of the device's next tREFI accrual, -1 in self-refresh
+  pure virtual function longint refresh_next_due();
   pure virtual function logic [7:0] mr_value(int address);
   pure virtual function void set_device_rfm(bit rfm, bit arfm);
   pure virtual function void set_raa_level(int level, int imt, int mmt, int dec);
@@ -30,6 +32,11 @@ virtual class channel_proxy;
   // Training: WDQS edge, deskew eyes and the WDQS pulse counters
   pure virtual function void set_wdqs2ck_bit(int op_bit);
   pure virtual function void set_wdqs_edge(int pc, int code);
+  pure virtual function void set_wdqs_period(int pc, int half_ck);
+  pure virtual function void set_wdqs_noise(int pc, int width, int percent);
+  pure virtual function void set_dbi_eye(int pc, int lane, int write_low, int write_high,
+                                         int read_low, int read_high);
+  pure virtual function void clear_dbi_eyes();
   pure virtual function void set_read_eye(int pc, int group, int low, int high);
   pure virtual function void set_write_eye(int pc, int group, int low, int high);
   pure virtual function void set_write_eye_stuck(bit stuck);

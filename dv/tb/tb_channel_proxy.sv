@@ -58,6 +58,10 @@ module tb_channel_proxy
       return u_model.refresh_debt(pc, sid);
     endfunction
 
+    function longint refresh_next_due();
+      return u_model.refresh_next_due();
+    endfunction
+
     function int raa_count(int pc, int bank);
       return u_model.raa_count(pc, bank);
     endfunction
@@ -92,6 +96,23 @@ module tb_channel_proxy
 
     function void set_wdqs_edge(int pc, int code);
       u_model.set_wdqs_edge(pc, code);
+    endfunction
+
+    function void set_wdqs_period(int pc, int half_ck);
+      u_model.set_wdqs_period(pc, half_ck);
+    endfunction
+
+    function void set_wdqs_noise(int pc, int width, int percent);
+      u_model.set_wdqs_noise(pc, width, percent);
+    endfunction
+
+    function void set_dbi_eye(int pc, int lane, int write_low, int write_high, int read_low,
+                              int read_high);
+      u_model.set_dbi_eye(pc, lane, write_low, write_high, read_low, read_high);
+    endfunction
+
+    function void clear_dbi_eyes();
+      u_model.clear_dbi_eyes();
     endfunction
 
     function void set_read_eye(int pc, int group, int low, int high);
