@@ -100,6 +100,7 @@ task automatic run_named_test(string name);
     "train_wdqs": test_train_wdqs();
     "train_wdqs_long": test_train_wdqs_long();
     "train_wdqs_fail": test_train_wdqs_fail();
+    "train_wdqs_start": test_train_wdqs_start();
     "train_deskew_example": test_train_deskew_example();
     "train_deskew_groups": test_train_deskew_groups();
     "train_deskew_fail": test_train_deskew_fail();

@@ -63,21 +63,46 @@ typedef struct {
 
 longint train_worst_debt;
 
+// Phase detector of the channel models: codes per half CK (0 for a single
+// edge), and how far a trained code may lie from our own sweep's code
+int wdqs_half_codes = 0;
+int wdqs_tolerance = 0;
+
 // ---------------------------------------------------------------------------
 // Expected results
 
+// Early or Late at one code. With a single edge a code below it reads Early.
+// With a period, the half CK from the edge up reads Late and the half CK
+// below it Early, repeating every CK.
+function automatic bit wdqs_reads_early(int edge_code, int code);
+  int phase;
+  if (wdqs_half_codes <= 0) return code < edge_code;
+  phase = ((code - edge_code) % (2 * wdqs_half_codes) + 2 * wdqs_half_codes) %
+      (2 * wdqs_half_codes);
+  return phase >= wdqs_half_codes;
+endfunction
+
 // First swept code that reads Late after one that read Early, -1 for none.
-// The model reads Early while the code is below its edge. A STEP of 0 counts
-// as 1.
+// Late codes before the first Early one are stepped over. A STEP of 0
+// counts as 1.
 function automatic int wdqs_expected(int edge_code, wdqs_sweep_t sweep);
   bit early;
   early = 0;
   if (sweep.step == 0) sweep.step = 1;
   for (int code = sweep.low; code <= sweep.high; code += sweep.step) begin
-    if (code < edge_code) early = 1;
-    else return early ? code : -1;
+    if (wdqs_reads_early(edge_code, code)) early = 1;
+    else if (early) return code;
   end
   return -1;
+endfunction
+
+function automatic void set_wdqs_phase(int half_codes, int noise_width, int noise_percent);
+  wdqs_half_codes = half_codes;
+  foreach (channels[c])
+  for (int pc = 0; pc < 2; pc++) begin
+    channels[c].set_wdqs_period(pc, half_codes);
+    channels[c].set_wdqs_noise(pc, noise_width, noise_percent);
+  end
 endfunction
 
 function automatic bit eye_pass(group_eye_t eye, int write_code, int read_code);
@@ -331,6 +356,28 @@ endtask
 // Checks
 
 task automatic check_wdqs_code(int port, int want, string what);
+  bit [31:0] value;
+  if (wdqs_tolerance > 0) begin
+    apb.read(reg_port(port, PORT_PHY_WDQS), value);
+    if (int'(value[7:0]) < want - wdqs_tolerance || int'(value[7:0]) > want + wdqs_tolerance)
+      tb_fail($sformatf(
+              "%s: PHY_WDQS.CODE of port %0d is %0d, more than %0d from %0d",
+              what,
+              port,
+              value[7:0],
+              wdqs_tolerance,
+              want
+              ));
+    if (phy_delay[port].wdqs_code != value[7:0])
+      tb_fail($sformatf(
+              "%s: phy_delay WDQS code of port %0d is %0d, PHY_WDQS %0d",
+              what,
+              port,
+              phy_delay[port].wdqs_code,
+              value[7:0]
+              ));
+    return;
+  end
   apb.check(reg_port(port, PORT_PHY_WDQS), 32'(want), 32'hFF, $sformatf(
             "%s: PHY_WDQS.CODE of port %0d", what, port));
   if (phy_delay[port].wdqs_code != 8'(want))
@@ -928,6 +975,104 @@ task automatic test_train_wdqs_fail();
   sweep = '{low: 0, high: 255, step: 1, settle: 4, samples: 4};
   foreach (edges[p]) edges[p] = 77;
   wdqs_round(sweep, edges, 1, 0, "recovery");
+endtask
+
+// Alignment from any start code. The channel models repeat their phase
+// detector every 80 codes, so half a CK is 40 codes, and WDQS_SWEEP.LOW is
+// 100 on every PC. +START places each PC's edge around LOW:
+//   early     LOW on the Early side of the edge
+//   late      LOW just above the edge, on its Late side
+//   opposite  LOW just below the Late-to-Early transition, half a CK above
+//             the edge
+//   edge      LOW exactly at the edge
+//   noise     LOW on the Early side, DERR noisy within 3 codes of every
+//             transition, each trained code within one STEP of our own
+//   none      HIGH 130, so most PCs see only Late or only Early codes and
+//             fail, except one PC of the large build with its edge inside
+//   reset     as late, with a reset in the middle of the sweep first
+// A sweep that meets a Late code first must step on until it sees Early,
+// then stop at the first Late code after it.
+localparam int WDQS_HALF_CK_CODES = 40;
+localparam int WDQS_START_LOW = 100;
+
+task automatic test_train_wdqs_start();
+  string start;
+  wdqs_sweep_t sweep;
+  int edges[MAX_PORTS];
+  int fail_before;
+  int failing;
+  int noise_width;
+  axi_burst reads[$];
+  if (!$value$plusargs("START=%s", start)) start = "early";
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  for (int p = 0; p < NUM_PORTS; p++) apb.write(reg_port(p, PORT_PHY_WDQS), 32'h10 + p);
+  apb.write(REG_IRQ_ENABLE, 32'(1) << EVT_TRAIN_FAIL);
+  noise_width = (start == "noise") ? 3 : 0;
+  set_wdqs_phase(WDQS_HALF_CK_CODES, noise_width, 25);
+  sweep = '{low: WDQS_START_LOW, high: 255, step: 3, settle: 8, samples: 4};
+
+  foreach (edges[p]) begin
+    case (start)
+      "early": edges[p] = WDQS_START_LOW + 10 + 3 * p;
+      "late", "reset": edges[p] = WDQS_START_LOW - 2 - p;
+      "opposite": edges[p] = WDQS_START_LOW - WDQS_HALF_CK_CODES + 1 + p % 3;
+      "edge": edges[p] = WDQS_START_LOW;
+      "noise": edges[p] = WDQS_START_LOW + 20 + 2 * p;
+      "none": edges[p] = (p == 2) ? WDQS_START_LOW + 15 :
+          (p % 2 == 0) ? WDQS_START_LOW - 2 : WDQS_START_LOW + WDQS_HALF_CK_CODES;
+      default: $fatal(1, "unknown +START=%s", start);
+    endcase
+  end
+  if (start == "noise") begin
+    sweep.samples = 8;
+    wdqs_tolerance = sweep.step;
+  end
+  if (start == "none") sweep.high = WDQS_START_LOW + 30;
+
+  for (int p = 0; p < NUM_PORTS; p++)
+  $display("tb_hbmc: start %s, port %0d: edge %0d, LOW %0d, HIGH %0d, STEP %0d, our sweep stops at %0d",
+           start, p, edges[p], sweep.low, sweep.high, sweep.step, wdqs_expected(edges[p], sweep));
+
+  // Reset while the sweeps walk through the Late codes
+  if (start == "reset") begin
+    set_wdqs_sweep(sweep);
+    for (int p = 0; p < NUM_PORTS; p++) channels[p/2].set_wdqs_edge(p % 2, edges[p]);
+    foreach (masters[p]) queue_lines(p, 16, reads);
+    apb.write(REG_TRAIN_CTRL, all_channels_mask());
+    foreach (channels[c]) wait_wdqs_running(c, 5000, "reset in a sweep from the Late side");
+    repeat ($urandom_range(120, 20)) @(posedge clk);
+    train_reset_with_access("reset in a sweep from the Late side");
+    apb.write(REG_IRQ_ENABLE, 32'(1) << EVT_TRAIN_FAIL);
+  end
+
+  failing = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (wdqs_expected(edges[p], sweep) < 0) failing++;
+  err_count(EVT_TRAIN_FAIL, fail_before);
+  wdqs_round(sweep, edges, start != "none", 0, {"start ", start});
+  check_train_event(fail_before, failing, -1, 0, TRAIN_KIND_WDQS, 0, {"start ", start});
+  if (failing != 0) begin
+    bit [31:0] last;
+    apb.read(reg_err_last(EVT_TRAIN_FAIL), last);
+    if (int'(last[2:1]) != TRAIN_KIND_WDQS || last[13:8] != 0)
+      tb_fail($sformatf("start %s: TRAIN_FAIL LAST %h, want KIND 1 and GROUPS 0", start, last));
+  end
+  if (failing != 0 && !irq) tb_fail("irq low after a failed alignment with TRAIN_FAIL enabled");
+  if (failing == 0 && irq) tb_fail("irq high after an alignment without failure");
+  wdqs_tolerance = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit [31:0] value;
+    apb.read(reg_port(p, PORT_PHY_WDQS), value);
+    $display("tb_hbmc: start %s, port %0d: trained code %0d, edge %0d, our sweep %0d", start, p,
+             value[7:0], edges[p], wdqs_expected(edges[p], sweep));
+  end
+
+  // Traffic runs normally afterwards, on memory the reference model still knows
+  if (start != "reset") begin
+    random_traffic(20, 0, 4096 * LINE_BYTES, 50, 8, 4);
+    wait_idle(100_000);
+  end
 endtask
 
 // ---------------------------------------------------------------------------
