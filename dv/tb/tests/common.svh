@@ -104,6 +104,7 @@ task automatic run_named_test(string name);
     "train_deskew_example": test_train_deskew_example();
     "train_deskew_groups": test_train_deskew_groups();
     "train_deskew_fail": test_train_deskew_fail();
+    "train_deskew_dbi_pin": test_train_deskew_dbi_pin();
     "train_deskew_periodic": test_train_deskew_periodic();
     "train_update_race": test_train_update_race();
     "train_arfm_race": test_train_arfm_race();

@@ -63,6 +63,9 @@ typedef struct {
 
 longint train_worst_debt;
 
+// Write DBI is on, so the stored pattern is left to the sweep
+bit deskew_write_dbi;
+
 // Phase detector of the channel models: codes per half CK (0 for a single
 // edge), and how far a trained code may lie from our own sweep's code
 int wdqs_half_codes = 0;
@@ -1130,7 +1133,7 @@ task automatic deskew_round(bit [31:0] ports, deskew_sweep_t sweep,
               windows.size(),
               want[p].windows
               ));
-    if (want[p].failed == 0) check_pattern_stored(p, TRAIN_ROW, what);
+    if (want[p].failed == 0 && !deskew_write_dbi) check_pattern_stored(p, TRAIN_ROW, what);
     $display("tb_hbmc: %s, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, failed groups %b",
              what, p, windows.size(), longest, shortest_gap, want[p].failed);
   end
@@ -1148,16 +1151,48 @@ function automatic void same_eyes(ref group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS]
   foreach (eyes[p, g]) eyes[p][g] = eye;
 endfunction
 
+// +DBI gives MR0's DBI bits for a test (1 read, 2 write, 3 both), set on
+// every channel by an update before training
+task automatic deskew_dbi_setup(output bit [7:0] mr0);
+  int dbi;
+  dbi = 0;
+  void'($value$plusargs("DBI=%d", dbi));
+  mr0 = 8'(dbi) & (MR0_READ_DBI | MR0_WRITE_DBI);
+  deskew_write_dbi = mr0[1];
+  if (mr0 == 0) return;
+  for (int c = 0; c < NUM_CHANNELS; c++) update_channel(c, standard_timing(), mr0);
+  $display("tb_hbmc: MR0 %h on every channel: read DBI %0d, write DBI %0d", mr0, mr0[0], mr0[1]);
+endtask
+
+// Training must leave DBI on: no MRS clears a DBI bit of MR0 after a log index
+function automatic void check_dbi_kept(int start[NUM_CHANNELS], bit [7:0] mr0, string what);
+  foreach (channels[c]) begin
+    if ((channels[c].mr_value(0) & mr0) != mr0)
+      tb_fail($sformatf("%s: channel %0d MR0 is %h, DBI bits %h were set", what, c,
+                        channels[c].mr_value(0), mr0));
+    for (int k = start[c]; k < decoders[c].log.size(); k++)
+    if (decoders[c].log[k].kind == DEC_MRS && decoders[c].log[k].mr_addr == 0 &&
+          (8'(decoders[c].log[k].mr_op) & mr0) != mr0)
+      tb_fail($sformatf("%s: channel %0d MRS MR0 %h at T%0d turns DBI off", what, c,
+                        decoders[c].log[k].mr_op, decoders[c].log[k].half / 2));
+  end
+endfunction
+
 // Write eye 10..30 and read eye 24..50 from codes 0: pair (16, 32), then
 // write 20 and read 37, not the centre of the overlap
+// With +DBI the same sweep runs with read DBI, write DBI or both on.
 task automatic test_train_deskew_example();
   group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
   deskew_sweep_t sweep;
   deskew_result_t check;
   int zero[DESKEW_GROUPS];
+  int start[NUM_CHANNELS];
+  bit [7:0] mr0;
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
+  deskew_dbi_setup(mr0);
+  foreach (channels[c]) start[c] = decoders[c].log.size();
   for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, TRAIN_ROW);
   same_eyes(eyes, make_eye(10, 30, 24, 50));
   sweep = '{low: 0, high: 63, step: 1, coarse: 16};
@@ -1171,6 +1206,91 @@ task automatic test_train_deskew_example();
   // Data with the trained codes
   random_traffic(40, 0, 4096 * LINE_BYTES, 50, 8, 4);
   wait_idle(100_000);
+  if (mr0 != 0) check_dbi_kept(start, mr0, "example eyes");
+endtask
+
+// Read and write DBI on, and DBI0 of every PC, which follows the codes of
+// T2, skewed apart from its group: its write eye is 20 to 45 and its read eye
+// 40 to 70, against 10 to 30 and 24 to 50 on every group. T3 to T5 carry no
+// skewed pin and must train to 20 and 37 as in the example. T2 must either
+// fail and keep its codes, or train inside both its own eyes and the pin's.
+// T0 and T1 share byte 0 with the pin, so each either fails or trains inside
+// its own eyes. A group that failed keeps the codes 0 it started from, and
+// DESKEW_FAIL of the port is set exactly when some group failed.
+task automatic test_train_deskew_dbi_pin();
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  group_eye_t eye;
+  group_eye_t pin_eye;
+  deskew_sweep_t sweep;
+  int zero[DESKEW_GROUPS];
+  int start[NUM_CHANNELS];
+  int fail_before;
+  int failed_ports;
+  bit [31:0] status;
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  for (int c = 0; c < NUM_CHANNELS; c++)
+  update_channel(c, standard_timing(), MR0_READ_DBI | MR0_WRITE_DBI);
+  foreach (channels[c]) start[c] = decoders[c].log.size();
+  eye = make_eye(10, 30, 24, 50);
+  pin_eye = make_eye(20, 45, 40, 70);
+  same_eyes(eyes, eye);
+  foreach (zero[g]) zero[g] = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    enable_train_row(p, TRAIN_ROW);
+    set_port_eyes(p, eyes[p]);
+    write_deskew_codes(p, zero, zero);
+    channels[p/2].set_dbi_eye(p % 2, 0, pin_eye.write_low, pin_eye.write_high,
+                              pin_eye.read_low, pin_eye.read_high);
+  end
+  sweep = '{low: 0, high: 63, step: 1, coarse: 16};
+  set_deskew_sweep(sweep, 256, 16);
+  err_count(EVT_TRAIN_FAIL, fail_before);
+  apb.write(REG_TRAIN_CTRL, all_ports_mask() << TRAIN_DESKEW_REQ_SHIFT);
+  wait_train_idle(2_000_000, "DBI pin skew");
+
+  apb.read(REG_TRAIN_STATUS, status);
+  failed_ports = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int write_code[DESKEW_GROUPS];
+    int read_code[DESKEW_GROUPS];
+    bit any_failed;
+    read_deskew_codes(p, write_code, read_code);
+    any_failed = 0;
+    for (int g = 0; g < DESKEW_GROUPS; g++) begin
+      bit kept;
+      kept = write_code[g] == 0 && read_code[g] == 0;
+      $display("tb_hbmc: DBI pin skew, port %0d T%0d: write %0d read %0d%s", p, g, write_code[g],
+               read_code[g], kept ? ", failed" : "");
+      if (kept) begin
+        any_failed = 1;
+        if (g >= 3)
+          tb_fail($sformatf("DBI pin skew: port %0d T%0d, which has no skewed pin, failed", p, g));
+        continue;
+      end
+      if (g >= 3 && (write_code[g] != 20 || read_code[g] != 37))
+        tb_fail($sformatf("DBI pin skew: port %0d T%0d trained to %0d and %0d, want 20 and 37", p,
+                          g, write_code[g], read_code[g]));
+      if (!eye_pass(eye, write_code[g], read_code[g]))
+        tb_fail($sformatf("DBI pin skew: port %0d T%0d passed at %0d and %0d, outside its eyes", p,
+                          g, write_code[g], read_code[g]));
+      if (g == 2 && !eye_pass(pin_eye, write_code[g], read_code[g]))
+        tb_fail($sformatf("DBI pin skew: port %0d T2 passed at %0d and %0d, outside the eyes of its DBI0 pin",
+                          p, write_code[g], read_code[g]));
+    end
+    if (any_failed) failed_ports++;
+    if (status[TRAIN_DESKEW_FAIL_SHIFT+p] != any_failed)
+      tb_fail($sformatf("DBI pin skew: port %0d DESKEW_FAIL %0d, failed groups %0d", p,
+                        status[TRAIN_DESKEW_FAIL_SHIFT+p], any_failed));
+  end
+  if (failed_ports != 0) begin
+    int count;
+    err_count(EVT_TRAIN_FAIL, count);
+    if (count == fail_before) tb_fail("DBI pin skew: a group failed and no TRAIN_FAIL was logged");
+  end
+  check_dbi_kept(start, MR0_READ_DBI | MR0_WRITE_DBI, "DBI pin skew");
+  foreach (channels[c]) channels[c].clear_dbi_eyes();
 endtask
 
 // Different eyes on every group and port, most of them off the start codes,
@@ -1356,9 +1476,13 @@ task automatic test_train_deskew_periodic();
   real total_off;
   real total_on;
   int row;
+  int mode_start[NUM_CHANNELS];
+  bit [7:0] mr0;
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
+  deskew_dbi_setup(mr0);
+  foreach (channels[c]) mode_start[c] = decoders[c].log.size();
   eye = make_eye(0, 40, 0, 45);
   same_eyes(eyes, eye);
 
@@ -1404,7 +1528,8 @@ task automatic test_train_deskew_periodic();
     check_deskew_codes(p, want, "periodic");
     find_windows(p / 2, p % 2, row, start[p/2], windows);
     check_windows(p, windows, length, gap, "periodic", longest, shortest_gap, longest_span, 1);
-    check_pattern_stored(p, row, "periodic");
+    // What a window writes with write DBI on is left to the sweep
+    if (!mr0[1]) check_pattern_stored(p, row, "periodic");
     $display("tb_hbmc: periodic, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, longest hold of normal columns %0d, %0.3f lines per cycle without windows, %0.3f with",
              p, windows.size(), longest, shortest_gap, longest_span, rate_off[p], rate_on[p]);
     if (windows.size() <= want.windows)
@@ -1415,6 +1540,7 @@ task automatic test_train_deskew_periodic();
   $display("tb_hbmc: deskew bandwidth cost %0.1f%% (%0.3f lines per cycle without windows, %0.3f with, sweep every %0d cycles)",
            100.0 * (total_off - total_on) / total_off, total_off, total_on, 1500);
   check_train_event(fail_before, 0, -1, 0, 0, -1, "periodic");
+  if (mr0 != 0) check_dbi_kept(mode_start, mr0, "periodic");
 endtask
 
 // STEP and COARSE of 0 count as 1, and one code with no settling still
