@@ -95,6 +95,8 @@ task automatic run_named_test(string name);
     "pwr_reset": test_pwr_reset();
     "pwr_raasrf_edge": test_pwr_raasrf_edge();
     "pwr_train_wake": test_pwr_train_wake();
+    "pwr_down_share": test_pwr_down_share();
+    "pwr_sr_stays": test_pwr_sr_stays();
     "train_regs": test_train_regs();
     "train_reserved_row": test_train_reserved_row();
     "train_wdqs": test_train_wdqs();

@@ -907,16 +907,26 @@ task automatic test_pwr_sr_update();
 endtask
 
 // Reset in power-down (+STATE=0) or self-refresh (+STATE=1), requests in
-// the first cycle after it, and power-down working again
+// the first cycle after it, and power-down working again. +PER_BANK runs in
+// REFpb mode and +STAY sets the cycles from the entry to the reset, so that
+// refresh can fall behind in power-down first.
 task automatic test_pwr_reset();
   int state;
+  int per_bank;
+  int stay;
+  bit long_stay;
   int hold;
   axi_burst first[$];
   bit [31:0] value;
   bit error;
   state = 0;
+  per_bank = 0;
+  stay = $urandom_range(30, 5);
   void'($value$plusargs("STATE=%d", state));
+  void'($value$plusargs("PER_BANK=%d", per_bank));
+  long_stay = $value$plusargs("STAY=%d", stay);
   reset_dut();
+  if (per_bank) apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
   init_zeroed(2048);
   power_watch_start();
   set_power_min(8, 40);
@@ -924,7 +934,14 @@ task automatic test_pwr_reset();
   if (state) power_request(all_channels(), 0);
   else apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
   wait_all_power(state ? MODEL_SELF_REFRESH : MODEL_POWER_DOWN, 3000, "entry before reset");
-  repeat ($urandom_range(30, 5)) @(posedge clk);
+  repeat (stay) @(posedge clk);
+
+  // Wait for the next stay if a refresh has woken the channel
+  if (long_stay)
+    wait_all_power(state ? MODEL_SELF_REFRESH : MODEL_POWER_DOWN, 3000, "entry before reset");
+  $display(
+      "tb_hbmc: reset %0d cycles after the entry, channel 0 model in power state %0d, device refresh debt %0d",
+      stay, channels[0].power_state(), worst_debt_now());
 
   // The bus carries RNOP in reset, which the decoders must not read as an exit
   #(CLOCK_PERIOD / 3);
@@ -1136,4 +1153,222 @@ task automatic wait_status_bits(bit [15:0] addr, bit [31:0] mask, int max_cycles
       break;
     end
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Power-down residency with refresh, and self-refresh counted in CK
+
+// Cycles each channel model spends in power-down over a run, and the largest
+// device refresh debt meanwhile
+task automatic sample_power_down(int cycles_to_run, output longint down[NUM_CHANNELS],
+                                 output int worst);
+  worst = 0;
+  foreach (down[c]) down[c] = 0;
+  repeat (cycles_to_run) begin
+    @(posedge clk);
+    foreach (channels[c]) begin
+      if (channels[c].power_state() == MODEL_POWER_DOWN) down[c]++;
+      for (int pc = 0; pc < 2; pc++)
+      for (int sid = 0; sid < (1 << SID_BITS); sid++)
+      if (channels[c].refresh_debt(pc, sid) > worst) worst = channels[c].refresh_debt(pc, sid);
+    end
+  end
+endtask
+
+// The device's refresh debt of every PC and SID now, printed, and none past 8
+function automatic void check_ledger_end(string what);
+  foreach (channels[c]) begin
+    string debts;
+    debts = "";
+    for (int pc = 0; pc < 2; pc++)
+    for (int sid = 0; sid < (1 << SID_BITS); sid++) begin
+      debts = {debts, $sformatf(" %0d", channels[c].refresh_debt(pc, sid))};
+      if (channels[c].refresh_debt(pc, sid) > 8)
+        tb_fail($sformatf(
+                "%s: channel %0d PC%0d SID%0d has %0d refreshes postponed",
+                what,
+                c,
+                pc,
+                sid,
+                channels[c].refresh_debt(
+                    pc, sid
+                )
+                ));
+    end
+    $display(
+        "tb_hbmc: %s, channel %0d: device refresh debt per PC and SID:%s, %0d model violations",
+        what, c, debts, channels[c].violation_total());
+    if (channels[c].violation_total() != 0)
+      tb_fail(
+          $sformatf(
+          "%s: channel %0d model reported %0d violations", what, c, channels[c].violation_total()));
+  end
+endfunction
+
+// An idle channel at the standard timing set, in REFab mode or, with
+// +PER_BANK, in REFpb mode. Refresh may fall behind in power-down within the
+// device's limits per SID and be paid in one wake, so the channel should
+// spend at least 80% of the time in power-down. The channel model's ledger
+// judges every obligation. +REFI_COUNT sets the length in tREFI.
+localparam int PD_SHARE_PERCENT = 80;
+
+task automatic test_pwr_down_share();
+  int per_bank;
+  int refi_count;
+  int refi_cycles;
+  int worst;
+  int alarms;
+  longint down[NUM_CHANNELS];
+  longint start_half;
+  per_bank   = 0;
+  refi_count = (NUM_CHANNELS == 1) ? 12 : 6;
+  void'($value$plusargs("PER_BANK=%d", per_bank));
+  void'($value$plusargs("REFI_COUNT=%d", refi_count));
+  reset_dut();
+  if (per_bank) apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
+  init_zeroed(4096);
+  refi_cycles = standard_timing().refi / CK_PER_CYCLE;
+  power_watch_start();
+  apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
+  open_rows(2, 3);
+  wait_all_power(MODEL_POWER_DOWN, 4 * refi_cycles, "first power-down entry");
+  start_half = HALVES_PER_CYCLE * cycle;
+
+  sample_power_down(refi_count * refi_cycles, down, worst);
+  foreach (channels[c]) begin
+    int share;
+    int wakes;
+    int refab;
+    int refpb;
+    share = int'(100 * down[c] / (refi_count * refi_cycles));
+    wakes = count_kind(c, DEC_PDX, -1, start_half, ALL_TIME);
+    refab = count_kind(c, DEC_REFAB, -1, start_half, ALL_TIME);
+    refpb = count_kind(c, DEC_REFPB, -1, start_half, ALL_TIME);
+    check_quiet_exits(c, start_half);
+    $display(
+        "tb_hbmc: %s mode, channel %0d: %0d%% of %0d cycles in power-down (aim %0d%%), %0d wakes, %0d REFab and %0d REFpb in %0d tREFI",
+        per_bank ? "REFpb" : "REFab", c, share, refi_count * refi_cycles, PD_SHARE_PERCENT, wakes,
+        refab, refpb, refi_count);
+    if (share < PD_SHARE_PERCENT)
+      tb_fail($sformatf(
+              "channel %0d: %0d%% of the idle time in power-down in %s mode, aim %0d%%",
+              c,
+              share,
+              per_bank ? "REFpb" : "REFab",
+              PD_SHARE_PERCENT
+              ));
+  end
+  err_count(EVT_REFRESH_ALARM, alarms);
+  $display("tb_hbmc: largest device refresh debt %0d, REFRESH_ALARM count %0d", worst, alarms);
+  if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
+  if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+
+  // Traffic wakes the channel and the ledger stays clean
+  foreach (masters[p]) void'(read_line(p, dram_addr(p, 1, 3, 0), 2));
+  wait_idle(20_000, "reads after the idle time");
+  check_ledger_end("power-down residency");
+endtask
+
+// Idle REFab refresh against the device's tREFI accruals: for the last REFab
+// of PC0 in a run, the distance in CK from the device's latest accrual. The
+// device's accrual halves come from its ledger, the REFab from our decoder.
+task automatic refresh_lag(int cycles_to_run, output longint lag[NUM_CHANNELS], output int worst);
+  longint due_before[NUM_CHANNELS];
+  longint accruals[NUM_CHANNELS][$];
+  int from_index[NUM_CHANNELS];
+  foreach (channels[c]) begin
+    due_before[c] = channels[c].refresh_next_due();
+    from_index[c] = decoders[c].log.size();
+  end
+  worst = 0;
+  repeat (cycles_to_run) begin
+    @(posedge clk);
+    foreach (channels[c]) begin
+      longint due;
+      due = channels[c].refresh_next_due();
+      if (due_before[c] >= 0 && due != due_before[c]) accruals[c].push_back(due_before[c]);
+      due_before[c] = due;
+      for (int pc = 0; pc < 2; pc++)
+      for (int sid = 0; sid < (1 << SID_BITS); sid++)
+      if (channels[c].refresh_debt(pc, sid) > worst) worst = channels[c].refresh_debt(pc, sid);
+    end
+  end
+  foreach (channels[c]) begin
+    lag[c] = -1;
+    for (int k = from_index[c]; k < decoders[c].log.size(); k++) begin
+      cmd_entry_t e;
+      e = decoders[c].log[k];
+      if (e.kind != DEC_REFAB || e.pc != 0) continue;
+      for (int n = 0; n < accruals[c].size(); n++)
+      if (accruals[c][n] <= e.half) lag[c] = (e.half - accruals[c][n]) / 2;
+    end
+    if (lag[c] < 0)
+      tb_fail($sformatf(
+              "channel %0d: no REFab after a device accrual in %0d cycles", c, cycles_to_run));
+  end
+endtask
+
+// Many short self-refresh stays of random length back to back, in REFab
+// mode. The device stops counting tREFI at the SRE on the pins and starts
+// again at the SRX, and the controller must count the same CK, so the lag
+// from the device's accrual to the controller's REFab is the same before
+// and after the stays. We allow two cycles, because the controller places
+// its REFab on whole cycles. +STAYS sets the number of stays.
+localparam int SR_DRIFT_LIMIT_CK = 2 * CK_PER_CYCLE;
+
+task automatic test_pwr_sr_stays();
+  int stays;
+  int refi_cycles;
+  int worst;
+  int phase_worst;
+  int alarms;
+  longint lag_before[NUM_CHANNELS];
+  longint lag_after[NUM_CHANNELS];
+  longint stayed;
+  stays = 150;
+  void'($value$plusargs("STAYS=%d", stays));
+  reset_dut();
+  init_zeroed(4096);
+  refi_cycles = standard_timing().refi / CK_PER_CYCLE;
+  power_watch_start();
+  set_power_min(4, 16);
+  refresh_lag(3 * refi_cycles, lag_before, worst);
+
+  stayed = 0;
+  for (int n = 0; n < stays; n++) begin
+    longint entered;
+    power_request(all_channels(), 0);
+    wait_all_power(MODEL_SELF_REFRESH, 3 * refi_cycles, "self-refresh entry");
+    entered = cycle;
+    repeat ($urandom_range(300, 17)) @(posedge clk);
+    power_request(0, all_channels());
+    wait_all_power(MODEL_ACTIVE, 2000, "self-refresh exit");
+    stayed += cycle - entered;
+    for (int gap = $urandom_range(260, 140); gap > 0; gap--) begin
+      @(posedge clk);
+      if (worst_debt_now() > worst) worst = worst_debt_now();
+    end
+  end
+
+  refresh_lag(3 * refi_cycles, lag_after, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+  foreach (channels[c]) begin
+    longint drift;
+    drift = lag_after[c] - lag_before[c];
+    $display(
+        "tb_hbmc: channel %0d: REFab %0d CK after the device's accrual before %0d self-refresh stays (%0d cycles in all), %0d CK after them, drift %0d CK, limit %0d",
+        c, lag_before[c], stays, stayed, lag_after[c], drift, SR_DRIFT_LIMIT_CK);
+    if (drift > SR_DRIFT_LIMIT_CK || drift < -SR_DRIFT_LIMIT_CK)
+      tb_fail($sformatf(
+              "channel %0d: controller and device tREFI drifted %0d CK apart over %0d self-refresh stays",
+              c,
+              drift,
+              stays
+              ));
+  end
+  err_count(EVT_REFRESH_ALARM, alarms);
+  $display("tb_hbmc: largest device refresh debt %0d, REFRESH_ALARM count %0d", worst, alarms);
+  if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
+  if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+  check_ledger_end("self-refresh stays");
 endtask
