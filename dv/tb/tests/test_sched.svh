@@ -897,14 +897,79 @@ endtask
 // ---------------------------------------------------------------------------
 // A stream of row hits against a conflicting request and urgent refresh
 
+// Longest wait, AR handshake to the last R beat, of a read that conflicts
+// with a row-hit stream on its bank while REFpb is urgent, from the
+// programmed registers. In CK, after the request reaches the queue:
+//   3 x AGE_CAP           the read is aged, and the bank takes no new picks
+//   10 x tCCDL            the four requests of the window and the one being
+//                         picked drain, two bursts each, all in one bank group
+//   max(tRAS, tRTP)       PRE of the hit row, which may have just reopened
+//   tRP
+//   2 x tRFCpb            the bank is held for refresh once: a round that just
+//                         ended delays its REFpb, then its own tRFCpb
+//   4 x tRREFD            REFpb of other banks, of either PC, before the
+//                         bank's REFpb and before the read's ACT
+//   tRCDRD
+// The sum is rounded up to cycles. Then the idle page-hit path of the
+// requirements, ceil(RL/3) + 12 cycles, carries the read from AR to its
+// first beat, three cycles are added for each of the three row commands
+// (PRE, REFpb and ACT) to pass the command pipeline, and two for the second
+// burst of the line. A bank is refreshed at most once in this time, because
+// a SID's next round starts only after all its 16 banks, and a busy bank
+// comes last.
+task automatic conflict_read_bound(output int bound);
+  bit [31:0] value;
+  int age_cap;
+  int ccdl;
+  int ras;
+  int rtp;
+  int rp;
+  int rfcpb;
+  int rrefd;
+  int rcdrd;
+  int rl;
+  int bound_ck;
+  apb.read(REG_SCHED0, value);
+  age_cap = int'(value[7:0]);
+  apb.read(REG_T_CCDL, value);
+  ccdl = int'(value[7:0]);
+  apb.read(REG_T_RAS, value);
+  ras = (int'(value[8:0]) + 1) / 2;
+  apb.read(REG_T_RTP, value);
+  rtp = (int'(value[8:0]) + 1) / 2;
+  apb.read(REG_T_RP, value);
+  rp = (int'(value[8:0]) + 1) / 2;
+  apb.read(REG_T_RFCPB, value);
+  rfcpb = int'(value[11:0]);
+  apb.read(REG_T_RREFD, value);
+  rrefd = int'(value[7:0]);
+  apb.read(REG_T_RCDRD, value);
+  rcdrd = int'(value[7:0]);
+  apb.read(reg_mr(0, 2), value);
+  rl = int'(value[7:0]);
+  bound_ck = CK_PER_CYCLE * age_cap + 10 * ccdl + ((ras > rtp) ? ras : rtp) + rp + 2 * rfcpb +
+      4 * rrefd + rcdrd;
+  bound = (bound_ck + CK_PER_CYCLE - 1) / CK_PER_CYCLE + latency_limit(rl) + 3 * 3 + 2;
+  $display("tb_hbmc: conflicting read bound %0d cycles (%0d CK to the ACT and tRCDRD, AGE_CAP %0d, tRFCpb %0d, RL %0d)",
+           bound, bound_ck, age_cap, rfcpb, rl);
+endtask
+
 // Every port reads one row of one bank without pause. A read of another row
 // of that bank is aged after AGE_CAP cycles, and from then on the bank takes
 // no new column picks, so we allow AGE_CAP again for the window to drain and
 // 100 cycles for PRE, ACT and the read itself. With +PER_BANK the runs are
 // long enough for urgent REFpb rounds, which outrank the queue, so there the
 // conflicting reads only have to finish and the hit bank must be refreshed.
+//
+// With +BOUND the reads under urgent REFpb must also finish within
+// conflict_read_bound. +REFI shortens tREFI so that more reads meet a round,
+// and +SAMPLES sets the number of conflicting reads per port.
 task automatic test_sched_starve();
   int per_bank;
+  int bounded;
+  int refpb_limit;
+  int refi;
+  int sample_count;
   int age_cap;
   int limit;
   int worst;
@@ -913,9 +978,12 @@ task automatic test_sched_starve();
   longint start;
   bit feeding;
   per_bank = 0;
+  bounded = 0;
   void'($value$plusargs("PER_BANK=%d", per_bank));
+  void'($value$plusargs("BOUND=%d", bounded));
   sched_kind = "starve";
   sched_timing = standard_timing();
+  if ($value$plusargs("REFI=%d", refi)) sched_timing.refi = REFI_BITS'(refi);
   sched_refresh = refresh_value(per_bank, per_bank ? 1 : 4, 0, 0, 0);
   sched_sched1 = {16'(QUEUE_DEPTH / 4), 16'(3 * QUEUE_DEPTH / 4)};
   sched_bring_up();
@@ -923,6 +991,7 @@ task automatic test_sched_starve();
   pick_storm_banks(1, 2);
   age_cap = int'(sched_sched0[7:0]);
   limit = 2 * age_cap + 100;
+  if (bounded) conflict_read_bound(refpb_limit);
   start = cycle;
   worst = 0;
   samples = 0;
@@ -939,7 +1008,9 @@ task automatic test_sched_starve();
     end
 
     begin
-      for (int s = 0; s < (per_bank ? 12 : 4); s++) begin
+      sample_count = per_bank ? 12 : 4;
+      void'($value$plusargs("SAMPLES=%d", sample_count));
+      for (int s = 0; s < sample_count; s++) begin
         axi_burst conflict[NUM_PORTS];
         repeat (300) @(posedge clk);
         foreach (masters[p]) begin
@@ -965,6 +1036,14 @@ task automatic test_sched_starve();
   if (!per_bank && worst > limit)
     tb_fail($sformatf("a conflicting read waited %0d cycles behind row hits, limit %0d", worst,
                       limit));
+  if (per_bank && bounded) begin
+    $display("tb_hbmc: conflicting read under urgent REFpb: worst wait %0d cycles, bound %0d",
+             worst, refpb_limit);
+    if (worst > refpb_limit)
+      tb_fail($sformatf(
+              "a conflicting read waited %0d cycles under urgent REFpb, bound %0d", worst,
+              refpb_limit));
+  end
 
   // REFpb still reaches the hit bank
   if (per_bank) foreach (masters[p]) begin
