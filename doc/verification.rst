@@ -19,9 +19,13 @@ HBM3 channel model (``dv/models``)
    ledger per SID with the REFpb rounds. It stores data, applies write DBIac and
    drives reads with DBIac and its state resets, and checks write DPAR. It can
    inject failed pins, SEV codes, DPAR and DBI errors on reads, WDQS skew seen
-   on DERR, and a separate read and write eye per deskew group. Storage starts
-   random or zero. Each violation is an ``$error``, so a test with a violation
-   fails. Its header lists the decisions taken where the documents leave room.
+   on DERR, and a separate read and write eye per deskew group. The phase
+   detector behind DERR can repeat every CK, with Late codes for half a CK
+   above each edge and Early codes for the half below, and it can be made
+   noisy near its transitions. A DBI pin can be given an eye of its own at
+   its group's codes. Storage starts random or zero. Each violation is an
+   ``$error``, so a test with a violation fails. Its header lists the
+   decisions taken where the documents leave room.
 
 Reference model (``dv/tb``)
    Keeps the reference memory of each port and the outstanding transactions.
@@ -87,13 +91,13 @@ Test levels
      - entry timing, a wake in the grant cycle, cancelled entries, minimum stays, the tRAASRF boundary, reset in every state, random runs
    * - ``train.list``
      - ``chw_hbmc``
-     - both builds: alignment on every PC at several edges, long sweeps across tREFI, missing edges, deskew eyes and failures, periodic windows under traffic with their length and gap, races with updates and ARFM changes, resets in a sweep and in a window, training at initialization, registers
+     - both builds: alignment on every PC at several edges and from start codes on either side of the edge, with DERR noise, long sweeps across tREFI, missing edges, deskew eyes and failures, deskew with read and write DBI on and a skewed DBI pin, periodic windows under traffic with their length and gap, races with updates and ARFM changes, resets in a sweep and in a window, training at initialization, registers
    * - ``power.list``
      - ``chw_hbmc``
-     - both builds: power-down and its exit with and without CA parity, refresh through long power-down, self-refresh around tRAASRF, entry races, updates and ARFM changes in self-refresh, resets in each state, registers
+     - both builds: power-down and its exit with and without CA parity, refresh through long power-down, the share of an idle channel's time in power-down in REFab and REFpb mode, self-refresh around tRAASRF, many short self-refresh stays against the device's tREFI, entry races, updates and ARFM changes in self-refresh, resets in each state, registers
    * - ``sched.list``
      - ``chw_hbmc``
-     - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, resets in each
+     - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, a conflicting read under urgent REFpb against a bound computed from the registers, resets in each
 
 Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
