@@ -1010,7 +1010,7 @@ task automatic test_train_wdqs_start();
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
-  for (int p = 0; p < NUM_PORTS; p++) apb.write(reg_port(p, PORT_PHY_WDQS), 32'h10 + p);
+  for (int p = 0; p < NUM_PORTS; p++) apb.write(reg_port(p, PORT_PHY_WDQS), 32'h40 + p);
   apb.write(REG_IRQ_ENABLE, 32'(1) << EVT_TRAIN_FAIL);
   noise_width = (start == "noise") ? 3 : 0;
   set_wdqs_phase(WDQS_HALF_CK_CODES, noise_width, 25);
@@ -1064,11 +1064,21 @@ task automatic test_train_wdqs_start();
   if (failing != 0 && !irq) tb_fail("irq low after a failed alignment with TRAIN_FAIL enabled");
   if (failing == 0 && irq) tb_fail("irq high after an alignment without failure");
   wdqs_tolerance = 0;
+
+  // Every trained code lies within one STEP of an Early-to-Late edge, which
+  // repeats every 2 x WDQS_HALF_CK_CODES
   for (int p = 0; p < NUM_PORTS; p++) begin
     bit [31:0] value;
+    int offset;
     apb.read(reg_port(p, PORT_PHY_WDQS), value);
-    $display("tb_hbmc: start %s, port %0d: trained code %0d, edge %0d, our sweep %0d", start, p,
-             value[7:0], edges[p], wdqs_expected(edges[p], sweep));
+    offset = ((int'(value[7:0]) - edges[p]) % (2 * WDQS_HALF_CK_CODES) + 2 * WDQS_HALF_CK_CODES) %
+        (2 * WDQS_HALF_CK_CODES);
+    if (offset > WDQS_HALF_CK_CODES) offset -= 2 * WDQS_HALF_CK_CODES;
+    $display("tb_hbmc: start %s, port %0d: trained code %0d, %0d from an edge, our sweep %0d",
+             start, p, value[7:0], offset, wdqs_expected(edges[p], sweep));
+    if (wdqs_expected(edges[p], sweep) >= 0 && (offset < -sweep.step || offset > sweep.step))
+      tb_fail($sformatf("start %s: port %0d trained to %0d, %0d codes from the nearest edge",
+                        start, p, value[7:0], offset));
   end
 
   // Traffic runs normally afterwards, on memory the reference model still knows
