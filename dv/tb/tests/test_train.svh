@@ -63,21 +63,49 @@ typedef struct {
 
 longint train_worst_debt;
 
+// Write DBI is on, so the stored pattern is left to the sweep
+bit deskew_write_dbi;
+
+// Phase detector of the channel models: codes per half CK (0 for a single
+// edge), and how far a trained code may lie from our own sweep's code
+int wdqs_half_codes = 0;
+int wdqs_tolerance = 0;
+
 // ---------------------------------------------------------------------------
 // Expected results
 
+// Early or Late at one code. With a single edge a code below it reads Early.
+// With a period, the half CK from the edge up reads Late and the half CK
+// below it Early, repeating every CK.
+function automatic bit wdqs_reads_early(int edge_code, int code);
+  int phase;
+  if (wdqs_half_codes <= 0) return code < edge_code;
+  phase = ((code - edge_code) % (2 * wdqs_half_codes) + 2 * wdqs_half_codes) %
+      (2 * wdqs_half_codes);
+  return phase >= wdqs_half_codes;
+endfunction
+
 // First swept code that reads Late after one that read Early, -1 for none.
-// The model reads Early while the code is below its edge. A STEP of 0 counts
-// as 1.
+// Late codes before the first Early one are stepped over. A STEP of 0
+// counts as 1.
 function automatic int wdqs_expected(int edge_code, wdqs_sweep_t sweep);
   bit early;
   early = 0;
   if (sweep.step == 0) sweep.step = 1;
   for (int code = sweep.low; code <= sweep.high; code += sweep.step) begin
-    if (code < edge_code) early = 1;
-    else return early ? code : -1;
+    if (wdqs_reads_early(edge_code, code)) early = 1;
+    else if (early) return code;
   end
   return -1;
+endfunction
+
+function automatic void set_wdqs_phase(int half_codes, int noise_width, int noise_percent);
+  wdqs_half_codes = half_codes;
+  foreach (channels[c])
+  for (int pc = 0; pc < 2; pc++) begin
+    channels[c].set_wdqs_period(pc, half_codes);
+    channels[c].set_wdqs_noise(pc, noise_width, noise_percent);
+  end
 endfunction
 
 function automatic bit eye_pass(group_eye_t eye, int write_code, int read_code);
@@ -333,6 +361,28 @@ endtask
 // Checks
 
 task automatic check_wdqs_code(int port, int want, string what);
+  bit [31:0] value;
+  if (wdqs_tolerance > 0) begin
+    apb.read(reg_port(port, PORT_PHY_WDQS), value);
+    if (int'(value[7:0]) < want - wdqs_tolerance || int'(value[7:0]) > want + wdqs_tolerance)
+      tb_fail($sformatf(
+              "%s: PHY_WDQS.CODE of port %0d is %0d, more than %0d from %0d",
+              what,
+              port,
+              value[7:0],
+              wdqs_tolerance,
+              want
+              ));
+    if (phy_delay[port].wdqs_code != value[7:0])
+      tb_fail($sformatf(
+              "%s: phy_delay WDQS code of port %0d is %0d, PHY_WDQS %0d",
+              what,
+              port,
+              phy_delay[port].wdqs_code,
+              value[7:0]
+              ));
+    return;
+  end
   apb.check(reg_port(port, PORT_PHY_WDQS), 32'(want), 32'hFF, $sformatf(
             "%s: PHY_WDQS.CODE of port %0d", what, port));
   if (phy_delay[port].wdqs_code != 8'(want))
@@ -932,6 +982,114 @@ task automatic test_train_wdqs_fail();
   wdqs_round(sweep, edges, 1, 0, "recovery");
 endtask
 
+// Alignment from any start code. The channel models repeat their phase
+// detector every 80 codes, so half a CK is 40 codes, and WDQS_SWEEP.LOW is
+// 100 on every PC. +START places each PC's edge around LOW:
+//   early     LOW on the Early side of the edge
+//   late      LOW just above the edge, on its Late side
+//   opposite  LOW just below the Late-to-Early transition, half a CK above
+//             the edge
+//   edge      LOW exactly at the edge
+//   noise     LOW on the Early side, DERR noisy within 3 codes of every
+//             transition, each trained code within one STEP of our own
+//   none      HIGH 130, so most PCs see only Late or only Early codes and
+//             fail, except one PC of the large build with its edge inside
+//   reset     as late, with a reset in the middle of the sweep first
+// A sweep that meets a Late code first must step on until it sees Early,
+// then stop at the first Late code after it.
+localparam int WDQS_HALF_CK_CODES = 40;
+localparam int WDQS_START_LOW = 100;
+
+task automatic test_train_wdqs_start();
+  string start;
+  wdqs_sweep_t sweep;
+  int edges[MAX_PORTS];
+  int fail_before;
+  int failing;
+  int noise_width;
+  axi_burst reads[$];
+  if (!$value$plusargs("START=%s", start)) start = "early";
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  for (int p = 0; p < NUM_PORTS; p++) apb.write(reg_port(p, PORT_PHY_WDQS), 32'h40 + p);
+  apb.write(REG_IRQ_ENABLE, 32'(1) << EVT_TRAIN_FAIL);
+  noise_width = (start == "noise") ? 3 : 0;
+  set_wdqs_phase(WDQS_HALF_CK_CODES, noise_width, 25);
+  sweep = '{low: WDQS_START_LOW, high: 255, step: 3, settle: 8, samples: 4};
+
+  foreach (edges[p]) begin
+    case (start)
+      "early": edges[p] = WDQS_START_LOW + 10 + 3 * p;
+      "late", "reset": edges[p] = WDQS_START_LOW - 2 - p;
+      "opposite": edges[p] = WDQS_START_LOW - WDQS_HALF_CK_CODES + 1 + p % 3;
+      "edge": edges[p] = WDQS_START_LOW;
+      "noise": edges[p] = WDQS_START_LOW + 20 + 2 * p;
+      "none": edges[p] = (p == 2) ? WDQS_START_LOW + 15 :
+          (p % 2 == 0) ? WDQS_START_LOW - 2 : WDQS_START_LOW + WDQS_HALF_CK_CODES;
+      default: $fatal(1, "unknown +START=%s", start);
+    endcase
+  end
+  if (start == "noise") begin
+    sweep.samples = 8;
+    wdqs_tolerance = sweep.step;
+  end
+  if (start == "none") sweep.high = WDQS_START_LOW + 30;
+
+  for (int p = 0; p < NUM_PORTS; p++)
+  $display("tb_hbmc: start %s, port %0d: edge %0d, LOW %0d, HIGH %0d, STEP %0d, our sweep stops at %0d",
+           start, p, edges[p], sweep.low, sweep.high, sweep.step, wdqs_expected(edges[p], sweep));
+
+  // Reset while the sweeps walk through the Late codes
+  if (start == "reset") begin
+    set_wdqs_sweep(sweep);
+    for (int p = 0; p < NUM_PORTS; p++) channels[p/2].set_wdqs_edge(p % 2, edges[p]);
+    foreach (masters[p]) queue_lines(p, 16, reads);
+    apb.write(REG_TRAIN_CTRL, all_channels_mask());
+    foreach (channels[c]) wait_wdqs_running(c, 5000, "reset in a sweep from the Late side");
+    repeat ($urandom_range(120, 20)) @(posedge clk);
+    train_reset_with_access("reset in a sweep from the Late side");
+    apb.write(REG_IRQ_ENABLE, 32'(1) << EVT_TRAIN_FAIL);
+  end
+
+  failing = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (wdqs_expected(edges[p], sweep) < 0) failing++;
+  err_count(EVT_TRAIN_FAIL, fail_before);
+  wdqs_round(sweep, edges, start != "none", 0, {"start ", start});
+  check_train_event(fail_before, failing, -1, 0, TRAIN_KIND_WDQS, 0, {"start ", start});
+  if (failing != 0) begin
+    bit [31:0] last;
+    apb.read(reg_err_last(EVT_TRAIN_FAIL), last);
+    if (int'(last[2:1]) != TRAIN_KIND_WDQS || last[13:8] != 0)
+      tb_fail($sformatf("start %s: TRAIN_FAIL LAST %h, want KIND 1 and GROUPS 0", start, last));
+  end
+  if (failing != 0 && !irq) tb_fail("irq low after a failed alignment with TRAIN_FAIL enabled");
+  if (failing == 0 && irq) tb_fail("irq high after an alignment without failure");
+  wdqs_tolerance = 0;
+
+  // Every trained code lies within one STEP of an Early-to-Late edge, which
+  // repeats every 2 x WDQS_HALF_CK_CODES
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit [31:0] value;
+    int offset;
+    apb.read(reg_port(p, PORT_PHY_WDQS), value);
+    offset = ((int'(value[7:0]) - edges[p]) % (2 * WDQS_HALF_CK_CODES) + 2 * WDQS_HALF_CK_CODES) %
+        (2 * WDQS_HALF_CK_CODES);
+    if (offset > WDQS_HALF_CK_CODES) offset -= 2 * WDQS_HALF_CK_CODES;
+    $display("tb_hbmc: start %s, port %0d: trained code %0d, %0d from an edge, our sweep %0d",
+             start, p, value[7:0], offset, wdqs_expected(edges[p], sweep));
+    if (wdqs_expected(edges[p], sweep) >= 0 && (offset < -sweep.step || offset > sweep.step))
+      tb_fail($sformatf("start %s: port %0d trained to %0d, %0d codes from the nearest edge",
+                        start, p, value[7:0], offset));
+  end
+
+  // Traffic runs normally afterwards, on memory the reference model still knows
+  if (start != "reset") begin
+    random_traffic(20, 0, 4096 * LINE_BYTES, 50, 8, 4);
+    wait_idle(100_000);
+  end
+endtask
+
 // ---------------------------------------------------------------------------
 // Deskew
 
@@ -987,7 +1145,7 @@ task automatic deskew_round(bit [31:0] ports, deskew_sweep_t sweep,
               windows.size(),
               want[p].windows
               ));
-    if (want[p].failed == 0) check_pattern_stored(p, TRAIN_ROW, what);
+    if (want[p].failed == 0 && !deskew_write_dbi) check_pattern_stored(p, TRAIN_ROW, what);
     $display("tb_hbmc: %s, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, failed groups %b",
              what, p, windows.size(), longest, shortest_gap, want[p].failed);
   end
@@ -1005,16 +1163,48 @@ function automatic void same_eyes(ref group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS]
   foreach (eyes[p, g]) eyes[p][g] = eye;
 endfunction
 
+// +DBI gives MR0's DBI bits for a test (1 read, 2 write, 3 both), set on
+// every channel by an update before training
+task automatic deskew_dbi_setup(output bit [7:0] mr0);
+  int dbi;
+  dbi = 0;
+  void'($value$plusargs("DBI=%d", dbi));
+  mr0 = 8'(dbi) & (MR0_READ_DBI | MR0_WRITE_DBI);
+  deskew_write_dbi = mr0[1];
+  if (mr0 == 0) return;
+  for (int c = 0; c < NUM_CHANNELS; c++) update_channel(c, standard_timing(), mr0);
+  $display("tb_hbmc: MR0 %h on every channel: read DBI %0d, write DBI %0d", mr0, mr0[0], mr0[1]);
+endtask
+
+// Training must leave DBI on: no MRS clears a DBI bit of MR0 after a log index
+function automatic void check_dbi_kept(int start[NUM_CHANNELS], bit [7:0] mr0, string what);
+  foreach (channels[c]) begin
+    if ((channels[c].mr_value(0) & mr0) != mr0)
+      tb_fail($sformatf("%s: channel %0d MR0 is %h, DBI bits %h were set", what, c,
+                        channels[c].mr_value(0), mr0));
+    for (int k = start[c]; k < decoders[c].log.size(); k++)
+    if (decoders[c].log[k].kind == DEC_MRS && decoders[c].log[k].mr_addr == 0 &&
+          (8'(decoders[c].log[k].mr_op) & mr0) != mr0)
+      tb_fail($sformatf("%s: channel %0d MRS MR0 %h at T%0d turns DBI off", what, c,
+                        decoders[c].log[k].mr_op, decoders[c].log[k].half / 2));
+  end
+endfunction
+
 // Write eye 10..30 and read eye 24..50 from codes 0: pair (16, 32), then
 // write 20 and read 37, not the centre of the overlap
+// With +DBI the same sweep runs with read DBI, write DBI or both on.
 task automatic test_train_deskew_example();
   group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
   deskew_sweep_t sweep;
   deskew_result_t check;
   int zero[DESKEW_GROUPS];
+  int start[NUM_CHANNELS];
+  bit [7:0] mr0;
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
+  deskew_dbi_setup(mr0);
+  foreach (channels[c]) start[c] = decoders[c].log.size();
   for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, TRAIN_ROW);
   same_eyes(eyes, make_eye(10, 30, 24, 50));
   sweep = '{low: 0, high: 63, step: 1, coarse: 16};
@@ -1028,6 +1218,91 @@ task automatic test_train_deskew_example();
   // Data with the trained codes
   random_traffic(40, 0, 4096 * LINE_BYTES, 50, 8, 4);
   wait_idle(100_000);
+  if (mr0 != 0) check_dbi_kept(start, mr0, "example eyes");
+endtask
+
+// Read and write DBI on, and DBI0 of every PC, which follows the codes of
+// T2, skewed apart from its group: its write eye is 20 to 45 and its read eye
+// 40 to 70, against 10 to 30 and 24 to 50 on every group. T3 to T5 carry no
+// skewed pin and must train to 20 and 37 as in the example. T2 must either
+// fail and keep its codes, or train inside both its own eyes and the pin's.
+// T0 and T1 share byte 0 with the pin, so each either fails or trains inside
+// its own eyes. A group that failed keeps the codes 0 it started from, and
+// DESKEW_FAIL of the port is set exactly when some group failed.
+task automatic test_train_deskew_dbi_pin();
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  group_eye_t eye;
+  group_eye_t pin_eye;
+  deskew_sweep_t sweep;
+  int zero[DESKEW_GROUPS];
+  int start[NUM_CHANNELS];
+  int fail_before;
+  int failed_ports;
+  bit [31:0] status;
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  for (int c = 0; c < NUM_CHANNELS; c++)
+  update_channel(c, standard_timing(), MR0_READ_DBI | MR0_WRITE_DBI);
+  foreach (channels[c]) start[c] = decoders[c].log.size();
+  eye = make_eye(10, 30, 24, 50);
+  pin_eye = make_eye(20, 45, 40, 70);
+  same_eyes(eyes, eye);
+  foreach (zero[g]) zero[g] = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    enable_train_row(p, TRAIN_ROW);
+    set_port_eyes(p, eyes[p]);
+    write_deskew_codes(p, zero, zero);
+    channels[p/2].set_dbi_eye(p % 2, 0, pin_eye.write_low, pin_eye.write_high,
+                              pin_eye.read_low, pin_eye.read_high);
+  end
+  sweep = '{low: 0, high: 63, step: 1, coarse: 16};
+  set_deskew_sweep(sweep, 256, 16);
+  err_count(EVT_TRAIN_FAIL, fail_before);
+  apb.write(REG_TRAIN_CTRL, all_ports_mask() << TRAIN_DESKEW_REQ_SHIFT);
+  wait_train_idle(2_000_000, "DBI pin skew");
+
+  apb.read(REG_TRAIN_STATUS, status);
+  failed_ports = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int write_code[DESKEW_GROUPS];
+    int read_code[DESKEW_GROUPS];
+    bit any_failed;
+    read_deskew_codes(p, write_code, read_code);
+    any_failed = 0;
+    for (int g = 0; g < DESKEW_GROUPS; g++) begin
+      bit kept;
+      kept = write_code[g] == 0 && read_code[g] == 0;
+      $display("tb_hbmc: DBI pin skew, port %0d T%0d: write %0d read %0d%s", p, g, write_code[g],
+               read_code[g], kept ? ", failed" : "");
+      if (kept) begin
+        any_failed = 1;
+        if (g >= 3)
+          tb_fail($sformatf("DBI pin skew: port %0d T%0d, which has no skewed pin, failed", p, g));
+        continue;
+      end
+      if (g >= 3 && (write_code[g] != 20 || read_code[g] != 37))
+        tb_fail($sformatf("DBI pin skew: port %0d T%0d trained to %0d and %0d, want 20 and 37", p,
+                          g, write_code[g], read_code[g]));
+      if (!eye_pass(eye, write_code[g], read_code[g]))
+        tb_fail($sformatf("DBI pin skew: port %0d T%0d passed at %0d and %0d, outside its eyes", p,
+                          g, write_code[g], read_code[g]));
+      if (g == 2 && !eye_pass(pin_eye, write_code[g], read_code[g]))
+        tb_fail($sformatf("DBI pin skew: port %0d T2 passed at %0d and %0d, outside the eyes of its DBI0 pin",
+                          p, write_code[g], read_code[g]));
+    end
+    if (any_failed) failed_ports++;
+    if (status[TRAIN_DESKEW_FAIL_SHIFT+p] != any_failed)
+      tb_fail($sformatf("DBI pin skew: port %0d DESKEW_FAIL %0d, failed groups %0d", p,
+                        status[TRAIN_DESKEW_FAIL_SHIFT+p], any_failed));
+  end
+  if (failed_ports != 0) begin
+    int count;
+    err_count(EVT_TRAIN_FAIL, count);
+    if (count == fail_before) tb_fail("DBI pin skew: a group failed and no TRAIN_FAIL was logged");
+  end
+  check_dbi_kept(start, MR0_READ_DBI | MR0_WRITE_DBI, "DBI pin skew");
+  foreach (channels[c]) channels[c].clear_dbi_eyes();
 endtask
 
 // Different eyes on every group and port, most of them off the start codes,
@@ -1202,9 +1477,13 @@ task automatic test_train_deskew_periodic();
   real total_off;
   real total_on;
   int row;
+  int mode_start[NUM_CHANNELS];
+  bit [7:0] mr0;
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
+  deskew_dbi_setup(mr0);
+  foreach (channels[c]) mode_start[c] = decoders[c].log.size();
   eye = make_eye(0, 40, 0, 45);
   same_eyes(eyes, eye);
 
@@ -1250,7 +1529,8 @@ task automatic test_train_deskew_periodic();
     check_deskew_codes(p, want, "periodic");
     find_windows(p / 2, p % 2, row, start[p/2], windows);
     check_windows(p, windows, length, gap, "periodic", longest, shortest_gap, longest_span, 1);
-    check_pattern_stored(p, row, "periodic");
+    // What a window writes with write DBI on is left to the sweep
+    if (!mr0[1]) check_pattern_stored(p, row, "periodic");
     $display("tb_hbmc: periodic, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, longest hold of normal columns %0d, %0.3f lines per cycle without windows, %0.3f with",
              p, windows.size(), longest, shortest_gap, longest_span, rate_off[p], rate_on[p]);
     if (windows.size() <= want.windows)
@@ -1261,6 +1541,7 @@ task automatic test_train_deskew_periodic();
   $display("tb_hbmc: deskew bandwidth cost %0.1f%% (%0.3f lines per cycle without windows, %0.3f with, sweep every %0d cycles)",
            100.0 * (total_off - total_on) / total_off, total_off, total_on, 1500);
   check_train_event(fail_before, 0, -1, 0, 0, -1, "periodic");
+  if (mr0 != 0) check_dbi_kept(mode_start, mr0, "periodic");
 endtask
 
 // STEP and COARSE of 0 count as 1, and one code with no settling still
