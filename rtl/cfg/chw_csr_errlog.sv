@@ -22,6 +22,7 @@ module chw_csr_errlog
 
   localparam int INC_BITS = $clog2(SOURCES + 1);
   localparam logic [COUNT_BITS-1:0] COUNT_MAX = '1;
+  localparam int CLEAR_CHOICES = 2 ** COUNT_BYTES;
 
   logic [INC_BITS-1:0] reduce_count;
   logic [SOURCE_BITS-1:0] reduce_source;
@@ -33,10 +34,10 @@ module chw_csr_errlog
   logic [DETAIL_BITS-1:0] reduce_detail_q;
 
   logic [COUNT_BITS-1:0] count_q;
-  logic [COUNT_BITS-1:0] count_base;
+  logic [CLEAR_CHOICES-1:0][COUNT_BITS-1:0] count_base;
+  logic [CLEAR_CHOICES-1:0][COUNT_BITS-1:0] count_sum;
   logic [SOURCE_BITS-1:0] source_q;
   logic [DETAIL_BITS-1:0] detail_q;
-  logic count_saturates;
 
   // Reduce sources
   always_comb begin
@@ -75,20 +76,24 @@ module chw_csr_errlog
 
   // Count and record
   // A clear in the same cycle as an event keeps that event's count. Each byte
-  // of the counter is cleared by its own strobe.
+  // of the counter is cleared by its own strobe. The clear strobes come late
+  // from the APB address decode, so the sum is formed for every combination
+  // of cleared bytes and the strobes only select one.
   always_comb begin
-    for (int lane = 0; lane < COUNT_BYTES; lane++) begin
-      count_base[8*lane+:8] = count_clear[lane] ? 8'd0 : count_q[8*lane+:8];
+    for (int choice = 0; choice < CLEAR_CHOICES; choice++) begin
+      for (int lane = 0; lane < COUNT_BYTES; lane++) begin
+        count_base[choice][8*lane+:8] = choice[lane] ? 8'd0 : count_q[8*lane+:8];
+      end
+      count_sum[choice] = (count_base[choice] > (COUNT_MAX - COUNT_BITS'(reduce_count_q))) ?
+          COUNT_MAX : count_base[choice] + COUNT_BITS'(reduce_count_q);
     end
   end
-
-  assign count_saturates = count_base > (COUNT_MAX - COUNT_BITS'(reduce_count_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else if ((count_clear != '0) || reduce_valid_q) begin
-      count_q <= count_saturates ? COUNT_MAX : count_base + COUNT_BITS'(reduce_count_q);
+      count_q <= count_sum[count_clear];
     end
   end
 
