@@ -305,33 +305,58 @@ module chw_recfg_lane
     endcase
   end
 
-  // MRS candidate for the next cycle
-  logic [MR_INDEX_BITS-1:0] next_mr;
-  col_cand_t mrs_cand_next;
+  // Candidates for the next cycle
+  // A grant only selects between candidates formed from flops: the MRS after
+  // the granted one, the same MRS again, or the first MRS of a sequence that
+  // starts, and a PREab candidate drops at its grant.
+  function automatic col_cand_t mrs_from_mask(input logic [NUM_MRS-1:0] mask,
+                                              input mr_file_t target);
+    col_cand_t cand;
+    logic [MR_INDEX_BITS-1:0] mr;
+    mr = first_mr(mask);
+    cand = '0;
+    cand.valid = (mask != '0);
+    cand.req.cmd = COL_MRS;
+    cand.req.mr_addr = 5'(mr);
+    cand.req.mr_op = target[mr];
+    return cand;
+  endfunction
 
-  assign next_mr = first_mr(mrs_mask_next);
+  logic [NUM_MRS-1:0] mrs_mask_granted;
+  logic [NUM_MRS-1:0] mrs_mask_enter;
+  col_cand_t mrs_cand_granted;
+  col_cand_t mrs_cand_kept;
+  col_cand_t mrs_cand_enter;
+  col_cand_t mrs_cand_next;
+  row_cand_t [1:0] row_cand_next;
+
+  assign mrs_mask_granted = mrs_mask_q & ~(NUM_MRS'(1) << mrs_cand_q.req.mr_addr);
 
   always_comb begin
-    mrs_cand_next = '0;
-    if (state_next == LANE_MRS && mrs_mask_next != '0) begin
-      mrs_cand_next.valid = 1'b1;
-      mrs_cand_next.req.cmd = COL_MRS;
-      mrs_cand_next.req.mr_addr = 5'(next_mr);
-      mrs_cand_next.req.mr_op = mr_target[next_mr];
-    end
+    unique case (state_q)
+      LANE_POWER_UP: mrs_mask_enter = '1;
+      LANE_HOLD: mrs_mask_enter = mr_changed & (NUM_MRS'(1) << MR8);
+      LANE_PREAB: mrs_mask_enter = (op_q == OP_UPDATE) ? mr_changed : (NUM_MRS'(1) << MR8);
+      default: mrs_mask_enter = NUM_MRS'(1) << MR8;
+    endcase
   end
 
-  // PREab candidates, one per PC, each withdrawn at its grant
-  row_cand_t [1:0] row_cand_next;
+  assign mrs_cand_granted = mrs_from_mask(mrs_mask_granted, mr_target);
+  assign mrs_cand_kept = mrs_from_mask(mrs_mask_q, mr_target);
+  assign mrs_cand_enter = mrs_from_mask(mrs_mask_enter, mr_target);
+
+  always_comb begin
+    if (state_q == LANE_MRS) mrs_cand_next = mrs_grant ? mrs_cand_granted : mrs_cand_kept;
+    else if (state_next == LANE_MRS) mrs_cand_next = mrs_cand_enter;
+    else mrs_cand_next = '0;
+  end
 
   always_comb begin
     for (int pc = 0; pc < 2; pc++) begin
       row_cand_next[pc] = '0;
-      if (state_next == LANE_PREAB && !(state_q == LANE_PREAB && (preab_done_q[pc] || row_grant[pc])))
-      begin
-        row_cand_next[pc].valid   = 1'b1;
-        row_cand_next[pc].req.cmd = ROW_PREAB;
-      end
+      row_cand_next[pc].req.cmd = ROW_PREAB;
+      if (state_q == LANE_PREAB) row_cand_next[pc].valid = !preab_done_q[pc] && !row_grant[pc];
+      else row_cand_next[pc].valid = (state_next == LANE_PREAB);
     end
   end
 
