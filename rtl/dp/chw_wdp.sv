@@ -33,6 +33,7 @@ module chw_wdp
   // Start CK positions ahead of the frame being built, see the delay line
   localparam int LINE_POSITIONS = MAX_WL;
   localparam int LINE_BASE_OFFSET = 3;
+  localparam int HOLD_ENTRIES = 2 * WINDOW_DEPTH;
 
   typedef struct packed {
     logic   valid;
@@ -43,17 +44,28 @@ module chw_wdp
     logic   pattern_b;
   } wr_grant_t;
 
+  // A granted burst on its way into the burst queue, with its holding entry
+  // (window slot and half) one-hot
+  typedef struct packed {
+    logic valid;
+    logic train;
+    logic pattern_b;
+    logic [HOLD_ENTRIES-1:0] hold_select;
+  } wr_push_t;
+
   // Staging
   logic stage_fill_q;
   win_t stage_slot_q;
   burst_t [1:0] encoded;
   burst_t [WINDOW_DEPTH-1:0][1:0] hold_q;
+  burst_t [HOLD_ENTRIES-1:0] hold_entry;
 
   // Grants and delay line
   col_grant_t [1:0] ordered_grant;
   logic [1:0] is_write;
   wr_grant_t [1:0] wr_grant;
-  wr_grant_t [1:0] wr_grant_q;
+  wr_push_t [1:0] wr_push;
+  wr_push_t [1:0] wr_push_q;
   logic [LINE_POSITIONS-1:0] wl_base;
   logic [LINE_POSITIONS-1:0] start_line_q;
   logic [LINE_POSITIONS-1:0] start_line_d;
@@ -81,9 +93,12 @@ module chw_wdp
   logic [UI_PER_CYCLE-1:0][ECC_BITS-1:0] ui_ecc;
 
   // DBIac and pins
-  logic [DQ_BITS-1:0] previous_raw[UI_PER_CYCLE+1];
+  logic [DQ_BITS-1:0] lane_previous[CK_PER_CYCLE+1];
+  logic [UI_PER_CYCLE-1:0][DQ_BITS-1:0] previous_raw;
   logic [UI_PER_CYCLE-1:0][DBI_BITS-1:0] flip;
-  logic [DBI_BITS-1:0] invert[UI_PER_CYCLE+1];
+  logic [UI_PER_CYCLE-1:0][DBI_BITS-1:0] flip_prefix;
+  logic [DBI_BITS-1:0] invert_in;
+  logic [UI_PER_CYCLE-1:0][DBI_BITS-1:0] invert;
   logic [DQ_BITS-1:0] raw_state_q;
   logic [DBI_BITS-1:0] dbi_state_q;
   phy_wr_t phy_wr_d;
@@ -114,6 +129,12 @@ module chw_wdp
     if (stage_fill_q) hold_q[stage_slot_q] <= encoded;
   end
 
+  always_comb begin
+    for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+      for (int half = 0; half < 2; half++) hold_entry[2*slot+half] = hold_q[slot][half];
+    end
+  end
+
   // Write grants in column-slot order
   always_comb begin
     logic swap;
@@ -139,6 +160,16 @@ module chw_wdp
         };
       end
     end
+
+    wr_push = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (wr_grant[i].valid) begin
+        wr_push[i].valid = 1'b1;
+        wr_push[i].train = wr_grant[i].train;
+        wr_push[i].pattern_b = wr_grant[i].pattern_b;
+        wr_push[i].hold_select[{wr_grant[i].win_slot, wr_grant[i].half}] = 1'b1;
+      end
+    end
   end
 
   // Delay line. Bit k of start_line_q marks a burst starting at CK k of the
@@ -161,20 +192,26 @@ module chw_wdp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_line_q <= '0;
-      wr_grant_q   <= '0;
+      wr_push_q    <= '0;
     end else begin
       start_line_q <= start_line_d;
-      wr_grant_q   <= wr_grant;
+      wr_push_q    <= wr_push;
     end
   end
 
   // Burst queue, filled from the slot holding in the cycle after the grant.
-  // The ECC pins stay low with ECC off, for the training pattern as well.
+  // At the smallest WL a burst goes on the frame in that same cycle, so the
+  // holding entry is picked by a one-hot select registered at the grant
+  // rather than by a decode. The ECC pins stay low with ECC off, for the
+  // training pattern as well.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      queue_push[i] = wr_grant_q[i].valid;
-      queue_push_data[i] = hold_q[wr_grant_q[i].win_slot][wr_grant_q[i].half];
-      if (wr_grant_q[i].train) queue_push_data[i] = train_pattern(wr_grant_q[i].pattern_b);
+      queue_push[i] = wr_push_q[i].valid;
+      queue_push_data[i] = '0;
+      for (int entry = 0; entry < HOLD_ENTRIES; entry++) begin
+        if (wr_push_q[i].hold_select[entry]) queue_push_data[i] |= hold_entry[entry];
+      end
+      if (wr_push_q[i].train) queue_push_data[i] = train_pattern(wr_push_q[i].pattern_b);
       if (!cfg_dp.ecc) queue_push_data[i].ecc = '0;
     end
   end
@@ -245,19 +282,38 @@ module chw_wdp
   // DBIac. A lane flips its decision from the previous UI's when more than
   // four bits differ from the previous UI before inversion, which is the
   // transition rule for either value of the previous DBI. Idle UI pass the
-  // state on.
-  assign previous_raw[0] = raw_state_q;
-  assign invert[0] = cfg_dp.wr_dbi ? dbi_state_q : '0;
-
-  for (genvar ui = 0; ui < UI_PER_CYCLE; ui++) begin : g_dbi
-    for (genvar byte_lane = 0; byte_lane < DBI_BITS; byte_lane++) begin : g_lane
-      assign flip[ui][byte_lane] = cfg_dp.wr_dbi && ui_valid[ui] && byte_flips(
-          ui_dq[ui][8*byte_lane+:8], previous_raw[ui][8*byte_lane+:8]
-      );
+  // state on. The CK lanes are valid as a whole, so only a lane's first UI
+  // looks back past its own lane.
+  always_comb begin
+    lane_previous[0] = raw_state_q;
+    for (int ck = 0; ck < CK_PER_CYCLE; ck++) begin
+      lane_previous[ck+1] = lane_valid[ck] ? ui_dq[UI_PER_CK*ck+UI_PER_CK-1] : lane_previous[ck];
     end
 
-    assign previous_raw[ui+1] = ui_valid[ui] ? ui_dq[ui] : previous_raw[ui];
-    assign invert[ui+1] = invert[ui] ^ flip[ui];
+    for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+      if (ui % UI_PER_CK == 0) previous_raw[ui] = lane_previous[ui/UI_PER_CK];
+      else previous_raw[ui] = ui_dq[ui-1];
+      for (int byte_lane = 0; byte_lane < DBI_BITS; byte_lane++) begin
+        flip[ui][byte_lane] = cfg_dp.wr_dbi && ui_valid[ui] &&
+            byte_flips(ui_dq[ui][8*byte_lane+:8], previous_raw[ui][8*byte_lane+:8]);
+      end
+    end
+  end
+
+  // Running parity of the flips as a prefix tree, four XOR levels deep
+  always_comb begin
+    flip_prefix = flip;
+    for (int step = 1; step < UI_PER_CYCLE; step *= 2) begin
+      for (int ui = UI_PER_CYCLE - 1; ui >= step; ui--) begin
+        flip_prefix[ui] ^= flip_prefix[ui-step];
+      end
+    end
+  end
+
+  assign invert_in = cfg_dp.wr_dbi ? dbi_state_q : '0;
+
+  for (genvar ui = 0; ui < UI_PER_CYCLE; ui++) begin : g_invert
+    assign invert[ui] = invert_in ^ flip_prefix[ui];
   end
 
   // Pins
@@ -266,9 +322,9 @@ module chw_wdp
     for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
       if (ui_valid[ui]) begin
         phy_wr_d.valid[ui] = 1'b1;
-        phy_wr_d.dbi[ui]   = invert[ui+1];
+        phy_wr_d.dbi[ui]   = invert[ui];
         for (int byte_lane = 0; byte_lane < DBI_BITS; byte_lane++) begin
-          phy_wr_d.dq[ui][8*byte_lane+:8] = ui_dq[ui][8*byte_lane+:8] ^ {8{invert[ui+1][byte_lane]}};
+          phy_wr_d.dq[ui][8*byte_lane+:8] = ui_dq[ui][8*byte_lane+:8] ^ {8{invert[ui][byte_lane]}};
         end
         phy_wr_d.ecc[ui] = ui_ecc[ui];
         // An inverted byte keeps its parity, so the raw data gives the DQ share
@@ -292,12 +348,12 @@ module chw_wdp
       raw_state_q <= '0;
       dbi_state_q <= '0;
     end else if (|ui_valid) begin
-      raw_state_q <= previous_raw[UI_PER_CYCLE];
-      dbi_state_q <= invert[UI_PER_CYCLE];
+      raw_state_q <= lane_previous[CK_PER_CYCLE];
+      dbi_state_q <= invert[UI_PER_CYCLE-1];
     end
   end
 
   assign wdp_busy = (|start_line_q) || spill_valid_q || (queue_count != '0)
-      || wr_grant_q[0].valid || wr_grant_q[1].valid;
+      || wr_push_q[0].valid || wr_push_q[1].valid;
 
 endmodule
