@@ -44,9 +44,16 @@ module chw_fifo #(
     end
   end
 
-  assign pop_data = storage_q[read_ptr_q];
+  // An AND-OR read over the entries, because a depth that is not a power of
+  // two leaves pointer codes beyond the storage
+  always_comb begin
+    pop_data = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      pop_data |= storage_q[entry] & {WIDTH{read_ptr_q == PTR_BITS'(entry)}};
+    end
+  end
   assign empty = (count_q == '0);
-  assign full = (count_q == COUNT_BITS'(DEPTH));
+  assign full  = (count_q == COUNT_BITS'(DEPTH));
   assign count = count_q;
 
 endmodule
