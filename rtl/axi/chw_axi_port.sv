@@ -65,6 +65,7 @@ module chw_axi_port
   localparam int DECERR_COUNT_BITS = 6;
 
   logic ready_enable_q;
+  map_cfg_t cfg_map_q;
   logic fill_done;
   logic read_open;
 
@@ -103,6 +104,15 @@ module chw_axi_port
     else if (!ready_enable_q) ready_enable_q <= 1'b1;
   end
 
+  // The map comes from the register block across the die, so it is
+  // registered here and the split, map and insert path starts from flops. A
+  // map write takes effect one cycle later, and the ports are closed in the
+  // first cycle after reset, when the reset value is still in place.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cfg_map_q <= '0;
+    else cfg_map_q <= cfg_map;
+  end
+
   assign read_open = recfg_axi_open && fill_done;
   assign axi_recfg_fill_done = fill_done;
 
@@ -112,7 +122,7 @@ module chw_axi_port
   ) u_rd (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_map              (cfg_map),
+      .cfg_map              (cfg_map_q),
       .ready_enable         (ready_enable_q),
       .insert_open          (read_open),
       .s_axi_ar             (s_axi_ar),
@@ -143,7 +153,7 @@ module chw_axi_port
   ) u_wr (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg_map                (cfg_map),
+      .cfg_map                (cfg_map_q),
       .ready_enable           (ready_enable_q),
       .recfg_axi_open         (recfg_axi_open),
       .recfg_axi_fill_req     (recfg_axi_fill_req),

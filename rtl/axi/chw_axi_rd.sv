@@ -68,9 +68,13 @@ module chw_axi_rd
   axi_id_t [QUEUE_DEPTH-1:0] id_q;
   rob_index_t [QUEUE_DEPTH-1:0] next_q;
 
-  logic free_avail;
-  rob_index_t free_row;
+  logic free_kept_valid;
+  rob_index_t free_kept_row;
+  logic free_taken_valid;
+  rob_index_t free_taken_row;
+  logic offer_hold;
   logic offer_hold_q;
+  logic offer_valid_q;
   rob_index_t offer_row_q;
   logic row_avail;
   rob_index_t alloc_row;
@@ -91,6 +95,14 @@ module chw_axi_rd
   // Read data path write, registered on arrival
   logic write_valid_q;
   rob_index_t write_row_q;
+  logic [QUEUE_DEPTH-1:0] write_select_q;
+  logic write_head;
+  logic write_blocked;
+  logic write_last;
+  logic write_excl;
+  logic write_next_valid;
+  rob_index_t write_next;
+  axi_id_t write_id;
   logic [AXI_DATA_BITS-1:0] write_data_q;
   logic write_poison_q;
 
@@ -186,29 +198,49 @@ module chw_axi_rd
       .beat       (beat)
   );
 
-  // Free row, lowest first. The row offered with a waiting insert is held,
-  // because a row freed meanwhile must not change the offer.
-  always_comb begin
-    free_avail = 1'b0;
-    free_row   = '0;
-    for (int row = QUEUE_DEPTH - 1; row >= 0; row--) begin
-      if (!busy_q[row]) begin
-        free_avail = 1'b1;
-        free_row   = rob_index_t'(row);
+  // Free row, lowest first, offered from a register. Both possible offers of
+  // the next cycle are searched from flops: the lowest free row, and the
+  // lowest besides the row offered now, which follows an allocation. The row
+  // offered with a waiting insert is held, because a row freed meanwhile must
+  // not change the offer. A row freed in this cycle is offered from the next.
+  function automatic logic [ROB_INDEX_BITS:0] lowest_free(input logic [QUEUE_DEPTH-1:0] busy);
+    logic found;
+    rob_index_t row;
+    found = 1'b0;
+    row   = '0;
+    for (int index = QUEUE_DEPTH - 1; index >= 0; index--) begin
+      if (!busy[index]) begin
+        found = 1'b1;
+        row   = rob_index_t'(index);
       end
     end
-  end
+    return {found, row};
+  endfunction
 
-  assign row_avail = offer_hold_q || free_avail;
-  assign alloc_row = offer_hold_q ? offer_row_q : free_row;
+  assign {free_kept_valid, free_kept_row} = lowest_free(busy_q);
+  assign {free_taken_valid, free_taken_row} = lowest_free(
+      busy_q | (QUEUE_DEPTH'(1) << offer_row_q)
+  );
 
+  assign row_avail = offer_valid_q;
+  assign alloc_row = offer_row_q;
+  assign offer_hold = axi_txq_rd_valid && !txq_axi_rd_ready;
+
+  // Row 0 is free out of reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_hold_q <= 1'b0;
-      offer_row_q  <= '0;
+      offer_hold_q  <= 1'b0;
+      offer_valid_q <= 1'b1;
+      offer_row_q   <= '0;
     end else begin
-      offer_hold_q <= axi_txq_rd_valid && !txq_axi_rd_ready;
-      if (!offer_hold_q) offer_row_q <= free_row;
+      offer_hold_q <= offer_hold;
+      if (alloc) begin
+        offer_valid_q <= free_taken_valid;
+        offer_row_q   <= free_taken_row;
+      end else if (!offer_hold) begin
+        offer_valid_q <= free_kept_valid;
+        offer_row_q   <= free_kept_row;
+      end
     end
   end
 
@@ -265,8 +297,27 @@ module chw_axi_rd
   always_ff @(posedge clk) begin
     if (rdp_axi_rob_valid) begin
       write_row_q <= rob_index_t'(rdp_axi_rob_row);
+      write_select_q <= QUEUE_DEPTH'(1) << rob_index_t'(rdp_axi_rob_row);
       write_data_q <= rdp_axi_rob_data;
       write_poison_q <= rdp_axi_rob_poison;
+    end
+  end
+
+  // Row state of the arriving line, read through the one-hot row select
+  // registered on arrival, to keep a row decode off the bypass decision
+  always_comb begin
+    write_head = |(head_q & write_select_q);
+    write_blocked = |(blocked & write_select_q);
+    write_last = |(last_q & write_select_q);
+    write_excl = |(excl_q & write_select_q);
+    write_next_valid = |(next_valid_q & write_select_q);
+    write_next = '0;
+    write_id = '0;
+    for (int row = 0; row < QUEUE_DEPTH; row++) begin
+      if (write_select_q[row]) begin
+        write_next |= next_q[row];
+        write_id |= id_q[row];
+      end
     end
   end
 
@@ -299,7 +350,7 @@ module chw_axi_rd
   // engine and the ring are idle, goes from the arrival register into the R
   // skid buffer. A head bypasses only when no ring push is pending, so bursts
   // still leave in the order their first lines land.
-  assign bypass_head = write_valid_q && head_q[write_row_q] && !blocked[write_row_q]
+  assign bypass_head = write_valid_q && write_head && !write_blocked
       && !eng_active_q && (ring_count_q == '0) && !landed_q && !decerr_head_q && !unblock_valid;
   assign bypass_next = write_valid_q && eng_active_q && eng_known_q && (eng_row_q == write_row_q);
   assign bypass = (bypass_head || bypass_next) && !r2_valid_q && r_ready;
@@ -312,20 +363,18 @@ module chw_axi_rd
   assign read_next_known = next_valid_q[rob_read_row]
       || (link_valid && (split_prev_q == rob_read_row));
   assign read_next_row = next_valid_q[rob_read_row] ? next_q[rob_read_row] : alloc_row;
-  assign arrival_next_known = next_valid_q[write_row_q]
-      || (link_valid && (split_prev_q == write_row_q));
-  assign arrival_next_row = next_valid_q[write_row_q] ? next_q[write_row_q] : alloc_row;
+  assign arrival_next_known = write_next_valid || (link_valid && (split_prev_q == write_row_q));
+  assign arrival_next_row = write_next_valid ? write_next : alloc_row;
 
   assign take = rob_read || bypass;
   assign take_row = bypass ? write_row_q : rob_read_row;
-  assign take_last = bypass ? last_q[write_row_q] : last_q[rob_read_row];
+  assign take_last = bypass ? write_last : last_q[rob_read_row];
   assign take_next_known = bypass ? arrival_next_known : read_next_known;
   assign take_next_row = bypass ? arrival_next_row : read_next_row;
 
   // The ring push of a landed head and the start of a burst in the ID chain
   // take effect one cycle late, which keeps the ring and chain updates short
-  assign land_head = write_valid_q && head_q[write_row_q] && !blocked[write_row_q]
-      && !(bypass && bypass_head);
+  assign land_head = write_valid_q && write_head && !write_blocked && !(bypass && bypass_head);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,13 +537,13 @@ module chw_axi_rd
   // stays off the data mux.
   always_comb begin
     if (!r2_valid_q) begin
-      r3_next.id   = id_q[write_row_q];
+      r3_next.id   = write_id;
       r3_next.data = write_data_q;
-      r3_next.last = last_q[write_row_q];
+      r3_next.last = write_last;
       r3_next.user = write_poison_q;
       beat_decerr  = 1'b0;
       if (write_poison_q) r3_next.resp = AXI_RESP_SLVERR;
-      else if (excl_q[write_row_q]) r3_next.resp = AXI_RESP_EXOKAY;
+      else if (write_excl) r3_next.resp = AXI_RESP_EXOKAY;
       else r3_next.resp = AXI_RESP_OKAY;
     end else begin
       r3_next.id   = r2_id_q;

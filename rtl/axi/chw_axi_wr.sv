@@ -94,6 +94,7 @@ module chw_axi_wr
     wr_line_t line;
     logic [AXI_DATA_BITS-1:0] data;
     logic [LINE_BYTES-1:0] strb;
+    logic strb_any;
   } wr_beat_t;
 
   localparam int AW_WIDTH = $bits(axi_ax_t);
@@ -140,8 +141,7 @@ module chw_axi_wr
   logic w_fire;
   logic fill_move;
   wr_beat_t beat_queue_push_data;
-  logic beat_queue_full;
-  logic beat_queue_empty;
+  logic beat_queue_ready;
   wr_beat_t head;
   logic head_valid;
 
@@ -339,36 +339,34 @@ module chw_axi_wr
 
   // W pairing, held until the line and the write-buffer port are free
   assign s_axi_wready = ready_enable && !line_queue_empty && !line_queue_head.ctx.fill
-      && !beat_queue_full && !wbuf_stall;
+      && beat_queue_ready && !wbuf_stall;
   assign w_fire = s_axi_wvalid && s_axi_wready;
-  assign fill_move = !line_queue_empty && line_queue_head.ctx.fill && !beat_queue_full
+  assign fill_move = !line_queue_empty && line_queue_head.ctx.fill && beat_queue_ready
       && !wbuf_stall;
   assign line_queue_pop = w_fire || fill_move;
 
+  // Beat queue of two, an output register and a skid entry, so that the
+  // insert stage reads its head from flops. Whether a beat has any strobe is
+  // known before it is queued.
   always_comb begin
     beat_queue_push_data.line = line_queue_head;
     beat_queue_push_data.data = fill_move ? '0 : s_axi_w.data;
     beat_queue_push_data.strb = fill_move ? '1 : s_axi_w.strb;
+    beat_queue_push_data.strb_any = fill_move || (|s_axi_w.strb);
   end
 
-  chw_fifo #(
-      .WIDTH($bits(wr_beat_t)),
-      .DEPTH(2)
+  chw_skid_buffer #(
+      .WIDTH($bits(wr_beat_t))
   ) u_beat_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (line_queue_pop),
-      .push_data(beat_queue_push_data),
-      .full     (beat_queue_full),
-      .pop      (consume),
-      .pop_data (head),
-      .empty    (beat_queue_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .in_valid (line_queue_pop),
+      .in_ready (beat_queue_ready),
+      .in_data  (beat_queue_push_data),
+      .out_valid(head_valid),
+      .out_ready(consume),
+      .out_data (head)
   );
-
-  assign head_valid = !beat_queue_empty;
 
   // Insert stage. A failed exclusive write, a DECERR line and a beat without
   // strobes are consumed without an insert.
@@ -378,7 +376,7 @@ module chw_axi_wr
 
   assign drop_now = head.line.ctx.first
       ? (head.line.ctx.excl && (head.line.decerr || !wr_excl_check_pass)) : drop_q;
-  assign insert_ok = !head.line.decerr && !drop_now && (|head.strb);
+  assign insert_ok = !head.line.decerr && !drop_now && head.strb_any;
   assign axi_txq_wr_valid = head_valid && recfg_axi_open && insert_ok;
   assign axi_txq_wr_line = head.line.dram_line;
   assign axi_txq_wr_strb = head.strb;

@@ -15,6 +15,7 @@ module chw_axi_rd_checker #(
     input logic [               5:0] rdp_axi_rob_row,
     input logic                      write_valid_q,
     input logic [ROB_INDEX_BITS-1:0] write_row_q,
+    input logic                      offer_valid_q,
     input logic                      offer_hold_q,
     input logic [ROB_INDEX_BITS-1:0] offer_row_q,
     input logic                      alloc_decerr,
@@ -36,9 +37,10 @@ module chw_axi_rd_checker #(
   a_rob_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !busy_q[alloc_row]);
 
-  // A row offered with a waiting insert stays free until the insert
+  // The offered row is free, and one offered with a waiting insert is the
+  // one that the insert takes
   a_offer_row_free :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_hold_q |-> !busy_q[offer_row_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) offer_valid_q |-> !busy_q[offer_row_q]);
   a_offer_row_used :
   assert property (@(posedge clk) disable iff (!rst_n) offer_hold_q && alloc |-> alloc_row == offer_row_q);
 
@@ -104,6 +106,7 @@ bind chw_axi_rd chw_axi_rd_checker #(
     .rdp_axi_rob_row  (rdp_axi_rob_row),
     .write_valid_q    (write_valid_q),
     .write_row_q      (write_row_q),
+    .offer_valid_q    (offer_valid_q),
     .offer_hold_q     (offer_hold_q),
     .offer_row_q      (offer_row_q),
     .alloc_decerr     (decerr_mark),
