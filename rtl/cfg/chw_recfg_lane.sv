@@ -174,17 +174,33 @@ module chw_recfg_lane
   logic preab_all_done;
   logic last_mrs_granted;
   logic start_commit;
+  logic mrs_enter;
+  logic preab_enter;
+  logic [NUM_MRS-1:0] mrs_mask_enter;
 
   assign mod_done = (mod_wait_q == '0) && !mrs_grant;
   assign train_request = train_mr8_req && !ack_q;
   assign preab_all_done = (preab_done_q | {row_grant[1], row_grant[0]}) == 2'b11;
   assign last_mrs_granted = mrs_grant && ((mrs_mask_q & ~(NUM_MRS'(1) << mrs_cand_q.req.mr_addr)) == '0);
 
+  // MRs that a sequence starting from this state writes: all at power-up,
+  // MR8 for ARFM and training, the changed ones for an update
+  always_comb begin
+    unique case (state_q)
+      LANE_POWER_UP: mrs_mask_enter = '1;
+      LANE_HOLD: mrs_mask_enter = mr_changed & (NUM_MRS'(1) << MR8);
+      LANE_PREAB: mrs_mask_enter = (op_q == OP_UPDATE) ? mr_changed : (NUM_MRS'(1) << MR8);
+      default: mrs_mask_enter = NUM_MRS'(1) << MR8;
+    endcase
+  end
+
   // Next state
   always_comb begin
     state_next = state_q;
     op_next = op_q;
     mrs_mask_next = mrs_mask_q;
+    mrs_enter = 1'b0;
+    preab_enter = 1'b0;
     train_value_next = train_value_q;
     start_commit = 1'b0;
 
@@ -201,7 +217,8 @@ module chw_recfg_lane
       LANE_POWER_UP: begin
         if (power_up_q == '0) begin
           state_next = LANE_MRS;
-          mrs_mask_next = '1;
+          mrs_mask_next = mrs_mask_enter;
+          mrs_enter = 1'b1;
         end
       end
 
@@ -262,7 +279,8 @@ module chw_recfg_lane
         if (refresh_idle) begin
           if (op_q == OP_ARFM) begin
             state_next = LANE_MRS;
-            mrs_mask_next = mr_changed & (NUM_MRS'(1) << MR8);
+            mrs_mask_next = mrs_mask_enter;
+            mrs_enter = 1'b1;
           end else begin
             state_next = LANE_QUIESCE;
           end
@@ -275,9 +293,11 @@ module chw_recfg_lane
         if (settle_q == '0 && txq_idle && !chan_busy) begin
           if (op_q == OP_TRAIN_CLEAR) begin
             state_next = LANE_MRS;
-            mrs_mask_next = NUM_MRS'(1) << MR8;
+            mrs_mask_next = mrs_mask_enter;
+            mrs_enter = 1'b1;
           end else begin
-            state_next = LANE_PREAB;
+            state_next  = LANE_PREAB;
+            preab_enter = 1'b1;
           end
         end
       end
@@ -288,7 +308,8 @@ module chw_recfg_lane
             state_next = LANE_DRAIN;
           end else begin
             state_next = LANE_MRS;
-            mrs_mask_next = (op_q == OP_UPDATE) ? mr_changed : (NUM_MRS'(1) << MR8);
+            mrs_mask_next = mrs_mask_enter;
+            mrs_enter = 1'b1;
           end
         end
       end
@@ -323,7 +344,6 @@ module chw_recfg_lane
   endfunction
 
   logic [NUM_MRS-1:0] mrs_mask_granted;
-  logic [NUM_MRS-1:0] mrs_mask_enter;
   col_cand_t mrs_cand_granted;
   col_cand_t mrs_cand_kept;
   col_cand_t mrs_cand_enter;
@@ -332,22 +352,13 @@ module chw_recfg_lane
 
   assign mrs_mask_granted = mrs_mask_q & ~(NUM_MRS'(1) << mrs_cand_q.req.mr_addr);
 
-  always_comb begin
-    unique case (state_q)
-      LANE_POWER_UP: mrs_mask_enter = '1;
-      LANE_HOLD: mrs_mask_enter = mr_changed & (NUM_MRS'(1) << MR8);
-      LANE_PREAB: mrs_mask_enter = (op_q == OP_UPDATE) ? mr_changed : (NUM_MRS'(1) << MR8);
-      default: mrs_mask_enter = NUM_MRS'(1) << MR8;
-    endcase
-  end
-
   assign mrs_cand_granted = mrs_from_mask(mrs_mask_granted, mr_target);
   assign mrs_cand_kept = mrs_from_mask(mrs_mask_q, mr_target);
   assign mrs_cand_enter = mrs_from_mask(mrs_mask_enter, mr_target);
 
   always_comb begin
     if (state_q == LANE_MRS) mrs_cand_next = mrs_grant ? mrs_cand_granted : mrs_cand_kept;
-    else if (state_next == LANE_MRS) mrs_cand_next = mrs_cand_enter;
+    else if (mrs_enter) mrs_cand_next = mrs_cand_enter;
     else mrs_cand_next = '0;
   end
 
@@ -356,7 +367,7 @@ module chw_recfg_lane
       row_cand_next[pc] = '0;
       row_cand_next[pc].req.cmd = ROW_PREAB;
       if (state_q == LANE_PREAB) row_cand_next[pc].valid = !preab_done_q[pc] && !row_grant[pc];
-      else row_cand_next[pc].valid = (state_next == LANE_PREAB);
+      else row_cand_next[pc].valid = preab_enter;
     end
   end
 
