@@ -467,6 +467,8 @@ Each bit of the DRAM line address takes the line-address bit that its select nam
      - 0
      - write delay codes of groups T0 to T5, loaded by training
 
+Each port registers its map, so a map written over APB applies to the bursts that the port splits from the second cycle after the access phase of the write.
+
 The default map puts the line address in this order, lowest bit first: BA2, BA3, CP0 to CP3, BA0, BA1, the SID bits, RA0 to RA14. In the large build MAP_SEL0 to MAP_SEL6 therefore reset to 0x05040302, 0x01000706, 0x0B0A0908, 0x0F0E0D0C, 0x13121110, 0x17161514 and 0x18.
 
 Error logs and interrupts

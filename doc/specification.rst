@@ -335,8 +335,11 @@ Data path
 Write data is read from the write buffer once, when its request enters the
 issue window, and RS-encoded there. At WL the write data path places each burst
 on its two CK lanes, applies DBIac in bus order and adds DPAR. Twelve UI are
-resolved per cycle by computing each UI's inversion for both possible
-predecessors and selecting along the chain.
+resolved per cycle. Whether a byte flips its inversion against the UI before
+it does not depend on that UI's inversion, so every UI's flip is found at once,
+and its inversion is the state left by the previous cycle XORed with the
+running parity of the flips up to it, which a prefix tree of four XOR levels
+forms.
 
 The read data path raises read enables at RL, captures bursts with their valids
 and pops the tag pushed at the RD grant; the DRAM returns bursts in command
