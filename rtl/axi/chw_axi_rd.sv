@@ -73,7 +73,6 @@ module chw_axi_rd
   logic free_taken_valid;
   rob_index_t free_taken_row;
   logic offer_hold;
-  logic offer_hold_q;
   logic offer_valid_q;
   rob_index_t offer_row_q;
   logic row_avail;
@@ -229,11 +228,9 @@ module chw_axi_rd
   // Row 0 is free out of reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_hold_q  <= 1'b0;
       offer_valid_q <= 1'b1;
       offer_row_q   <= '0;
     end else begin
-      offer_hold_q <= offer_hold;
       if (alloc) begin
         offer_valid_q <= free_taken_valid;
         offer_row_q   <= free_taken_row;

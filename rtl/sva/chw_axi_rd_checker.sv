@@ -16,7 +16,7 @@ module chw_axi_rd_checker #(
     input logic                      write_valid_q,
     input logic [ROB_INDEX_BITS-1:0] write_row_q,
     input logic                      offer_valid_q,
-    input logic                      offer_hold_q,
+    input logic                      offer_hold,
     input logic [ROB_INDEX_BITS-1:0] offer_row_q,
     input logic                      alloc_decerr,
     input logic                      r3_load,
@@ -37,12 +37,15 @@ module chw_axi_rd_checker #(
   a_rob_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !busy_q[alloc_row]);
 
-  // The offered row is free, and one offered with a waiting insert is the
-  // one that the insert takes
+  // The offered row is free, and a row offered with a waiting insert stays
+  // offered
   a_offer_row_free :
   assert property (@(posedge clk) disable iff (!rst_n) offer_valid_q |-> !busy_q[offer_row_q]);
-  a_offer_row_used :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_hold_q && alloc |-> alloc_row == offer_row_q);
+  a_offer_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_hold |=> offer_valid_q && (offer_row_q == $past(
+      offer_row_q
+  )));
 
   // The read data path writes only reserved rows that wait for data, one
   // cycle after the line arrives
@@ -107,7 +110,7 @@ bind chw_axi_rd chw_axi_rd_checker #(
     .write_valid_q    (write_valid_q),
     .write_row_q      (write_row_q),
     .offer_valid_q    (offer_valid_q),
-    .offer_hold_q     (offer_hold_q),
+    .offer_hold       (offer_hold),
     .offer_row_q      (offer_row_q),
     .alloc_decerr     (decerr_mark),
     .r3_load          (r3_load),
