@@ -144,6 +144,111 @@ SVA form into ``chw_refresh`` and ``chw_slot_pack``, and the top-level
 testbench's file list includes them, so the twenty SVA forms run in every
 top-level test.
 
+Synthesis
+---------
+
+``make synth-units`` synthesizes six units alone at the ASAP7 slow corner
+with the constraints of ``syn/chw_hbmc.sdc``: a 2083 ps clock with 60 ps of
+uncertainty, and 800 ps of each cycle spent outside the unit on every data
+port. A path from an input of a unit to one of its outputs is left 423 ps, so
+a unit's worst path often starts at a port that is a register in the whole
+design (``cfg_dp`` and ``cfg_map``, for example, come from ``chw_csr``).
+
+The slack is the synthesis estimate of the layout (wires, clock tree and port
+buffers) for the default goal, which trades spare time for area, so a small
+positive slack does not mean a tight path. ``SYNTH_GOAL=speed make
+synth-units`` builds for the shortest period instead, which shows the real
+margin. The depth counts the cells of the worst path after its start point.
+The figures were measured on the RTL of commit 7823f76. The speed build of
+``chw_refresh`` was not run on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Slack (ps)
+     - Depth
+     - Worst path
+     - Period for speed (ps)
+     - Target
+   * - ``chw_axi_port``
+     - ``QUEUE_DEPTH=64 SID_BITS=2``
+     - 90,142
+     - 57
+     - 15
+     - ``u_rd.u_split.active_q`` to ``axi_txq_rd_valid``
+     - 1650
+     - ``make synth-units``
+   * - ``chw_rdp``
+     - ``SID_BITS=2``
+     - 42,225
+     - 8
+     - 13
+     - ``cfg_dp[5]`` to ``g_decode[1].u_rs_decode.syndrome_q``
+     - 1414
+     - ``make synth-units``
+   * - ``chw_wdp``
+     - defaults
+     - 34,800
+     - 2
+     - 25
+     - ``wr_push_q`` to ``phy_wr``
+     - 1045
+     - ``make synth-units``
+   * - ``chw_refresh``
+     - ``SID_BITS=2``
+     - 26,957
+     - 9
+     - 20
+     - ``pack_pc_grants`` to ``g_pc[1].u_pc.u_raa.above_imt_q``
+     - not run
+     - ``make synth-units``
+   * - ``chw_csr``
+     - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
+     - 21,223
+     - 38
+     - 23
+     - ``paddr[2]`` to ``u_pwr.sr_count_q``
+     - 588
+     - ``make synth-units``
+   * - ``chw_recfg``
+     - ``NUM_CHANNELS=4``
+     - 8,326
+     - 264
+     - 6
+     - ``csr_init_req`` to ``g_lane[2].u_lane.dp_q``
+     - 727
+     - ``make synth-units``
+
+The unit runs time every path of a unit but none that crosses into another
+unit. Those paths are timed only by ``make synth``, which synthesizes both
+builds whole. Its small build (``NUM_CHANNELS=1 SID_BITS=0 QUEUE_DEPTH=32``)
+was run alone on the RTL of commit 7823f76, and its large build was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Slack (ps)
+     - Depth
+     - Worst path
+     - Target
+   * - small
+     - 452,606
+     - 75
+     - 3
+     - ``g_pc[1].u_axi_port.u_wr.u_beat_queue.skid_valid_q`` to ``s_axi_wready[1]``
+     - ``make synth``
+
+Before repair, with ideal clocks and wires by fan-out alone, the worst path
+of the small build runs from ``phy_rd[492]`` into the read tag queue of
+``chw_rdp`` (-182 ps). The report's estimate per module is tightest in
+``chw_txq``, from its write queue into the row candidate of ``u_page``
+(-0.1 ps), and at its ``txq_pack_row_cand`` outputs (-4.5 ps).
+
 Coverage
 --------
 
