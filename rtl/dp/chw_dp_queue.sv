@@ -1,11 +1,11 @@
 // Flop queue with up to two pushes and two pops per cycle, heads in order.
-// Entries shift toward the head on a pop, so both heads come straight from
-// flops. With FALL_THROUGH set, a head that the queue does not hold yet comes
-// from the push ports, so an entry can be pushed and popped at once.
+// With FALL_THROUGH set, a head that the queue does not hold yet comes
+// straight from the push ports, so an entry can be pushed and popped at once.
 module chw_dp_queue #(
     parameter int WIDTH = 8,
     parameter int DEPTH = 4,
     parameter bit FALL_THROUGH = 1'b0,
+    localparam int PTR_BITS = $clog2(DEPTH),
     localparam int COUNT_BITS = $clog2(DEPTH + 1)
 ) (
     input  logic                             clk,
@@ -18,71 +18,44 @@ module chw_dp_queue #(
     output logic [COUNT_BITS-1:0]            count
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] entry_q;
+  logic [DEPTH-1:0][WIDTH-1:0] storage_q;
+  logic [PTR_BITS-1:0] write_ptr_q;
+  logic [PTR_BITS-1:0] read_ptr_q;
   logic [COUNT_BITS-1:0] count_q;
   logic [1:0] push_count;
   logic [1:0] pop_count;
+  logic [PTR_BITS-1:0] second_write_ptr;
+  logic [PTR_BITS-1:0] second_read_ptr;
 
   // Pushes and pops fill from bit 0 upward
   assign push_count = 2'(push[0]) + 2'(push[1]);
-  assign pop_count  = 2'(pop[0]) + 2'(pop[1]);
+  assign pop_count = 2'(pop[0]) + 2'(pop[1]);
+  assign second_write_ptr = write_ptr_q + 1'b1;
+  assign second_read_ptr = read_ptr_q + 1'b1;
 
-  // Entry i takes the element pop_count places behind it, counting the
-  // held entries first and then this cycle's pushes
-  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
-    logic [WIDTH-1:0] behind_one;
-    logic [WIDTH-1:0] behind_two;
-    logic [COUNT_BITS:0] source;
-    logic [WIDTH-1:0] entry_next;
-    logic entry_load;
-
-    if (i + 1 < DEPTH) begin : g_one
-      assign behind_one = entry_q[i+1];
-    end else begin : g_no_one
-      assign behind_one = '0;
-    end
-
-    if (i + 2 < DEPTH) begin : g_two
-      assign behind_two = entry_q[i+2];
-    end else begin : g_no_two
-      assign behind_two = '0;
-    end
-
-    always_comb begin
-      source = (COUNT_BITS + 1)'(i) + (COUNT_BITS + 1)'(pop_count);
-      if (source < (COUNT_BITS + 1)'(count_q)) begin
-        unique case (pop_count)
-          2'd0: entry_next = entry_q[i];
-          2'd1: entry_next = behind_one;
-          default: entry_next = behind_two;
-        endcase
-      end else if (source == (COUNT_BITS + 1)'(count_q)) begin
-        entry_next = push_data[0];
-      end else begin
-        entry_next = push_data[1];
-      end
-    end
-
-    assign entry_load = (|pop) || (push[0] && (count_q == COUNT_BITS'(i)))
-        || (push[1] && ((COUNT_BITS + 1)'(count_q) + 1'b1 == (COUNT_BITS + 1)'(i)));
-
-    always_ff @(posedge clk) begin
-      if (entry_load) entry_q[i] <= entry_next;
-    end
+  // Storage
+  always_ff @(posedge clk) begin
+    if (push[0]) storage_q[write_ptr_q] <= push_data[0];
+    if (push[1]) storage_q[second_write_ptr] <= push_data[1];
   end
 
+  // Pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
       count_q <= '0;
-    end else if (|push || |pop) begin
-      count_q <= count_q + COUNT_BITS'(push_count) - COUNT_BITS'(pop_count);
+    end else begin
+      if (|push) write_ptr_q <= write_ptr_q + PTR_BITS'(push_count);
+      if (|pop) read_ptr_q <= read_ptr_q + PTR_BITS'(pop_count);
+      if (|push || |pop) count_q <= count_q + COUNT_BITS'(push_count) - COUNT_BITS'(pop_count);
     end
   end
 
   // Heads
   always_comb begin
-    head_data[0]  = entry_q[0];
-    head_data[1]  = entry_q[1];
+    head_data[0]  = storage_q[read_ptr_q];
+    head_data[1]  = storage_q[second_read_ptr];
     head_valid[0] = (count_q != '0);
     head_valid[1] = (count_q > COUNT_BITS'(1));
     if (FALL_THROUGH) begin

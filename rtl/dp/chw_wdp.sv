@@ -220,7 +220,7 @@ module chw_wdp
   assign queue_pop[0] = |lane_start;
   assign queue_pop[1] = lane_start[0] && lane_start[2];
 
-  chw_dp_queue #(
+  chw_dp_shift_queue #(
       .WIDTH       ($bits(burst_t)),
       .DEPTH       (WR_QUEUE_DEPTH),
       .FALL_THROUGH(1'b1)

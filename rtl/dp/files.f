@@ -1,5 +1,6 @@
 chw_dp_pkg.sv
 chw_dp_queue.sv
+chw_dp_shift_queue.sv
 chw_dp_ram_queue.sv
 chw_wdp.sv
 chw_rd_capture.sv

@@ -1,4 +1,4 @@
-// Bound checker for chw_dp_queue
+// Bound checker for chw_dp_queue and chw_dp_shift_queue
 module chw_dp_queue_checker #(
     parameter int DEPTH = 4,
     parameter bit FALL_THROUGH = 1'b0,
@@ -38,6 +38,17 @@ module chw_dp_queue_checker #(
 endmodule
 
 bind chw_dp_queue chw_dp_queue_checker #(
+    .DEPTH       (DEPTH),
+    .FALL_THROUGH(FALL_THROUGH)
+) u_chw_dp_queue_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .pop  (pop),
+    .count(count)
+);
+
+bind chw_dp_shift_queue chw_dp_queue_checker #(
     .DEPTH       (DEPTH),
     .FALL_THROUGH(FALL_THROUGH)
 ) u_chw_dp_queue_checker (
