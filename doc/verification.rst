@@ -159,8 +159,9 @@ buffers) for the default goal, which trades spare time for area, so a small
 positive slack does not mean a tight path. ``SYNTH_GOAL=speed make
 synth-units`` builds for the shortest period instead, which shows the real
 margin. The depth counts the cells of the worst path after its start point.
-The figures were measured on the RTL of commit 7823f76. The speed build of
-``chw_refresh`` was not run on it.
+The data-path units and the AXI port were measured on the RTL of commit
+448de02, and the other three on that of commit 7823f76, which is the same for
+them. The speed build of ``chw_refresh`` was not run.
 
 .. list-table::
    :header-rows: 1
@@ -183,11 +184,11 @@ The figures were measured on the RTL of commit 7823f76. The speed build of
      - ``make synth-units``
    * - ``chw_rdp``
      - ``SID_BITS=2``
-     - 42,225
-     - 8
-     - 13
+     - 40,237
+     - 2
+     - 15
      - ``cfg_dp[5]`` to ``g_decode[1].u_rs_decode.syndrome_q``
-     - 1414
+     - 1429
      - ``make synth-units``
    * - ``chw_wdp``
      - defaults
@@ -225,7 +226,7 @@ The figures were measured on the RTL of commit 7823f76. The speed build of
 The unit runs time every path of a unit but none that crosses into another
 unit. Those paths are timed only by ``make synth``, which synthesizes both
 builds whole. Its small build (``NUM_CHANNELS=1 SID_BITS=0 QUEUE_DEPTH=32``)
-was run alone on the RTL of commit 7823f76, and its large build was not run.
+was run alone on the RTL of commit 448de02, and its large build was not run.
 
 .. list-table::
    :header-rows: 1
@@ -237,17 +238,18 @@ was run alone on the RTL of commit 7823f76, and its large build was not run.
      - Worst path
      - Target
    * - small
-     - 452,606
-     - 75
-     - 3
-     - ``g_pc[1].u_axi_port.u_wr.u_beat_queue.skid_valid_q`` to ``s_axi_wready[1]``
+     - 448,697
+     - 93
+     - 37
+     - ``g_pc[0].u_txq.u_wrq.valid_q[0]`` to ``g_pc[0].u_txq.u_page.row_cand_q[9]``
      - ``make synth``
 
-Before repair, with ideal clocks and wires by fan-out alone, the worst path
-of the small build runs from ``phy_rd[492]`` into the read tag queue of
-``chw_rdp`` (-182 ps). The report's estimate per module is tightest in
-``chw_txq``, from its write queue into the row candidate of ``u_page``
-(-0.1 ps), and at its ``txq_pack_row_cand`` outputs (-4.5 ps).
+Before repair, with ideal clocks and wires by fan-out alone, the small build
+still has two short misses: from ``paddr[4]`` into an error counter of
+``chw_csr`` (-36 ps), and from the read split of ``chw_axi_port`` into the
+read queue count of ``chw_txq`` (-33 ps). The report's estimate per module is
+tightest in ``chw_txq``, from its write queue into the row candidate of
+``u_page`` (-0.1 ps), and at its ``txq_pack_row_cand`` outputs (-4.5 ps).
 
 Coverage
 --------
