@@ -310,7 +310,7 @@ method. The rows give the cases found then and while the change was tested.
    * - D3
      - A request's copy of its bank's readiness is one cycle older than the bank timer's; a bank precharged in that cycle still reads ACT-ready.
      - high
-     - Requests of a bank that the broadcast shows changing sit out that cycle; every readiness bit is cleared in the cycle a grant changes its bank.
+     - A request's copy is cleared for the banks of our own granted commands, and a queue's best offer whose bank the broadcast shows changing sits out that cycle; every readiness bit is cleared in the cycle a grant changes its bank.
      - ``a_act_ready_holds``, ``a_pre_ready_holds``, ``a_rd_ready_holds``, ``a_wr_ready_holds``; every top-level test
    * - D4
      - The auto-precharge decision counts the request being issued as a hit of its own row, because the hit summary is a cycle old and the request is now granted in the cycle after its pick. Most rows then close by PRE, two row commands per line.
@@ -332,4 +332,8 @@ method. The rows give the cases found then and while the change was tested.
      - low
      - Up to four due banks of the SID are held together and the first to close is refreshed.
      - ``refresh_*``, ``top_refresh_*``
-
+   * - D9
+     - At 480 MHz the queue missed the clock by 225 ps in synthesis of the unit alone: the grant broadcast reached the age matrices through the eligibility of every entry, the RMW fill result reached most of the write queue's state, and the free-entry search fanned out into every insert path. This cycle's column and row grants reached the window's refill choice and the row candidate's class search.
+     - medium
+     - Grants of other sources are checked on the best offers only, and our own grants clear the readiness copies; the window and the row candidate work out their next state ahead and the grants select it; the free entry is chosen a cycle ahead; fill results and the scheduling fields are registered at the inputs.
+     - ``make synth-units`` (chw_txq); ``txq_*``

@@ -154,7 +154,23 @@ the previous cycle that changed the bank is seen in the broadcast, and the
 bank's requests sit out that cycle. A request therefore enters the issue window
 only once tRCD lets its first burst go, and an ACT is offered only to a bank
 whose tRP, tRC and auto-precharge timers have run out and only while tRRD,
-tFAW and tRFC allow an ACT on the PC. A row command that was offered but not
+tFAW and tRFC allow an ACT on the PC.
+
+The grants of G come late in the cycle, so the queue's next candidates depend
+on them only through a final select between choices made beforehand. The
+column window works out its next candidate registers for each of the four
+combinations of the two column grants, and the row candidate register holds
+two fresh choices, one for the PC's ACT readiness as it stands and one as if
+the offered ACT were granted. A request copies its bank's readiness cleared
+for the banks of our own candidates, and the grant only selects the cleared
+copy. Grants of other sources (refresh, reconfiguration, training) are
+compared with the bank of each queue's best column request and best ACT, and
+such an offer sits out the cycle instead of the next-best request taking its
+place. The free entry of each queue is chosen one cycle ahead from the
+registered valid bits, so an entry freed in one cycle takes an insert from the
+cycle after the next. RMW fill results and the scheduling register fields are
+registered at the queue's inputs, which delays a settle report by one cycle
+and a register change by one cycle. A row command that was offered but not
 granted stays while it is still ready and nothing of a higher class came up;
 otherwise the row command is chosen afresh every cycle. Without readiness a
 single ACT or PRE waiting out a timer used to block the PC's only row candidate,

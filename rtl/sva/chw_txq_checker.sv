@@ -72,10 +72,12 @@ module chw_txq_checker
   assert property (write_insert |=> resp_valid);
   a_resp_only_after_insert :
   assert property (!write_insert |=> !resp_valid);
+  // The free entry is chosen a cycle ahead, so an entry freed in the
+  // previous cycle is not offered yet
   a_write_ready_full :
-  assert property (!wr_ready && active |-> &write_valid);
+  assert property (!wr_ready && active |-> &(write_valid | $past(write_valid)));
   a_read_ready_full :
-  assert property (!rd_ready && active |-> &read_valid);
+  assert property (!rd_ready && active |-> &(read_valid | $past(read_valid)));
   a_settle_after_fill :
   assert property (settle_valid |-> $past(fill_valid) && $past(fill_row) == settle_row);
   a_fill_expected :
@@ -208,9 +210,9 @@ bind chw_txq chw_txq_checker #(
     .resp_merged     (txq_axi_wr_resp_merged),
     .settle_valid    (txq_axi_settle_valid),
     .settle_row      (txq_axi_settle_row),
-    .fill_valid      (rdp_txq_fill_valid),
-    .fill_row        (rdp_txq_fill_row),
-    .fill_half       (rdp_txq_fill_half),
+    .fill_valid      (fill_valid_q),
+    .fill_row        (fill_row_q),
+    .fill_half       (fill_half_q),
     .stage_valid     (txq_wdp_stage_valid),
     .stage_slot      (txq_wdp_stage_slot),
     .col_cand        (txq_pack_col_cand),

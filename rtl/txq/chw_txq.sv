@@ -114,6 +114,26 @@ module chw_txq
   logic [QUEUE_DEPTH-1:0] write_miss;
   bank_t [QUEUE_DEPTH-1:0] write_bank;
 
+  // Scheduling registers, taken one cycle late
+  sched_cfg_t sched_q;
+  logic [1:0][1:0] bg_sel_q;
+
+  // RMW fill results, registered at the input
+  logic fill_valid_q;
+  qidx_t fill_row_q;
+  logic fill_half_q;
+  logic fill_uncorrectable_q;
+
+  // Our own commands that change a bank, and their grants
+  closing_refs_t touch_refs;
+  logic [CLOSING_REFS-1:0] touch_grant;
+
+  // Offers that no grant of the previous cycle made stale
+  logic read_col_offer;
+  logic write_col_offer;
+  logic read_act_offer;
+  logic write_act_offer;
+
   // Bank readiness for each queue's next command: the column command on an
   // open bank, ACT on a closed one
   logic [MAX_BANKS-1:0] read_bank_ready;
@@ -150,6 +170,34 @@ module chw_txq
     else active_q <= 1'b1;
   end
 
+  // The scheduling fields are policy only and reach deep into the pick, so
+  // a change takes effect one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_q  <= '0;
+      bg_sel_q <= '0;
+    end else begin
+      sched_q  <= cfg_sched;
+      bg_sel_q <= cfg_timing.bg_sel;
+    end
+  end
+
+  // The fill result comes late from the read decoder and reaches most of the
+  // write queue's state, so it is taken one cycle later. The entry stays
+  // unsettled for that cycle, which only delays its write response.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_valid_q <= 1'b0;
+    else fill_valid_q <= rdp_txq_fill_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdp_txq_fill_valid) begin
+      fill_row_q <= rdp_txq_fill_row;
+      fill_half_q <= rdp_txq_fill_half;
+      fill_uncorrectable_q <= rdp_txq_fill_uncorrectable;
+    end
+  end
+
   assign read_insert = axi_txq_rd_valid && txq_axi_rd_ready;
   assign write_insert = axi_txq_wr_valid && txq_axi_wr_ready;
   assign txq_axi_rd_ready = read_ready && active_q;
@@ -180,14 +228,26 @@ module chw_txq
   assign write_bank_ready = (bank_open_q & pack_txq_ready.rd & pack_txq_ready.wr) |
       (~bank_open_q & pack_txq_ready.act);
 
+  // Every row command of ours changes its bank, a column command only with
+  // auto-precharge
+  always_comb begin
+    touch_refs[0].valid = row_cand_q.valid;
+    touch_refs[0].bank  = row_cand_q.req.bank;
+    for (int k = 0; k < CAND_PORTS; k++) begin
+      touch_refs[1+k].valid = col_cand_q[k].valid && col_cand_q[k].req.auto_pre;
+      touch_refs[1+k].bank  = col_cand_q[k].req.bank;
+    end
+    touch_grant = {pack_txq_col_grant, pack_txq_row_grant};
+  end
+
   chw_txq_rdq #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_rdq (
       .clk              (clk),
       .rst_n            (rst_n),
-      .age_cap          (cfg_sched.age_cap),
-      .bg_aware         (cfg_sched.bg_aware),
-      .bg_sel           (cfg_timing.bg_sel),
+      .age_cap          (sched_q.age_cap),
+      .bg_aware         (sched_q.bg_aware),
+      .bg_sel           (bg_sel_q),
       .insert_valid     (read_insert && !bypass_take),
       .insert_line      (axi_txq_rd_line),
       .insert_rob_row   (axi_txq_rd_rob_row),
@@ -197,12 +257,13 @@ module chw_txq
       .insert_ready     (read_ready),
       .bank_events      (bank_events),
       .write_retire     (write_retire),
-      .pick_enable      (!recfg_txq_quiesce),
       .write_mode       (write_mode_q),
       .col_stop         (col_stop),
       .act_stop         (act_stop),
       .bank_ready       (read_bank_ready),
       .closing          (closing),
+      .touch_refs       (touch_refs),
+      .touch_grant      (touch_grant),
       .row_pending      (row_pending),
       .group_busy       (window_group_busy),
       .stream_sid       (window_stream_sid),
@@ -229,9 +290,9 @@ module chw_txq
   ) u_wrq (
       .clk               (clk),
       .rst_n             (rst_n),
-      .age_cap           (cfg_sched.age_cap),
-      .bg_aware          (cfg_sched.bg_aware),
-      .bg_sel            (cfg_timing.bg_sel),
+      .age_cap           (sched_q.age_cap),
+      .bg_aware          (sched_q.bg_aware),
+      .bg_sel            (bg_sel_q),
       .insert_valid      (write_insert),
       .insert_line       (axi_txq_wr_line),
       .insert_strb       (axi_txq_wr_strb),
@@ -248,20 +309,21 @@ module chw_txq
       .settle_valid      (txq_axi_settle_valid),
       .settle_row        (txq_axi_settle_row),
       .settle_error      (txq_axi_settle_error),
-      .fill_valid        (rdp_txq_fill_valid),
-      .fill_row          (rdp_txq_fill_row),
-      .fill_half         (rdp_txq_fill_half),
-      .fill_uncorrectable(rdp_txq_fill_uncorrectable),
+      .fill_valid        (fill_valid_q),
+      .fill_row          (fill_row_q),
+      .fill_half         (fill_half_q),
+      .fill_uncorrectable(fill_uncorrectable_q),
       .bank_events       (bank_events),
       .written_valid     (written_valid),
       .written_index     (written_index),
       .retire            (write_retire),
-      .pick_enable       (!recfg_txq_quiesce),
       .write_mode        (write_mode_q),
       .col_stop          (col_stop),
       .act_stop          (act_stop),
       .bank_ready        (write_bank_ready),
       .closing           (closing),
+      .touch_refs        (touch_refs),
+      .touch_grant       (touch_grant),
       .row_pending       (row_pending),
       .group_busy        (window_group_busy),
       .stream_sid        (window_stream_sid),
@@ -283,6 +345,19 @@ module chw_txq
       .count             (write_count)
   );
 
+  // An offer whose bank a grant of the previous cycle changed sits out this
+  // cycle. The queues leave out the banks of our own granted commands, so
+  // this only catches commands of other sources, and it is checked on the
+  // one offered bank to keep the grant broadcast out of the age matrices.
+  assign read_col_offer = read_col_valid && !bank_touched(read_col_req.line.bank, bank_events);
+  assign write_col_offer = write_col_valid && !bank_touched(write_col_req.line.bank, bank_events);
+  assign read_act_offer = read_act_valid && !recfg_txq_quiesce && !bank_touched(
+      read_act_bank, bank_events
+  );
+  assign write_act_offer = write_act_valid && !recfg_txq_quiesce && !bank_touched(
+      write_act_bank, bank_events
+  );
+
   // Insert-to-pick bypass for a read that hits an open row while nothing
   // else is ready, so an idle page-hit read is picked in its insert cycle
   always_comb begin
@@ -300,17 +375,17 @@ module chw_txq
   ) u_pick (
       .clk         (clk),
       .rst_n       (rst_n),
-      .wr_high_wm  (cfg_sched.wr_high_wm),
-      .wr_low_wm   (cfg_sched.wr_low_wm),
+      .wr_high_wm  (sched_q.wr_high_wm),
+      .wr_low_wm   (sched_q.wr_low_wm),
       .quiesce     (recfg_txq_quiesce),
       .read_count  (read_count),
       .write_count (write_count),
       .read_aged   (read_starve_valid),
       .write_mode_q(write_mode_q),
-      .read_valid  (read_col_valid),
+      .read_valid  (read_col_offer),
       .read_req    (read_col_req),
       .read_class  (read_col_class),
-      .write_valid (write_col_valid),
+      .write_valid (write_col_offer),
       .write_req   (write_col_req),
       .write_class (write_col_class),
       .bypass_valid(bypass_valid),
@@ -326,8 +401,8 @@ module chw_txq
   chw_txq_window u_window (
       .clk            (clk),
       .rst_n          (rst_n),
-      .bg_aware       (cfg_sched.bg_aware),
-      .bg_sel         (cfg_timing.bg_sel),
+      .bg_aware       (sched_q.bg_aware),
+      .bg_sel         (bg_sel_q),
       .pick_valid     (pick_valid),
       .pick_req       (pick_req),
       .pick_ready     (window_ready),
@@ -351,7 +426,7 @@ module chw_txq
   ) u_page (
       .clk               (clk),
       .rst_n             (rst_n),
-      .idle_close        (cfg_sched.idle_close),
+      .idle_close        (sched_q.idle_close),
       .read_count        (read_count),
       .write_count       (write_count),
       .read_pending      (read_pending),
@@ -379,11 +454,11 @@ module chw_txq
       .refresh_act_block (refresh_txq_act_block),
       .quiesce           (recfg_txq_quiesce),
       .write_mode        (write_mode_q),
-      .read_act_valid    (read_act_valid),
+      .read_act_valid    (read_act_offer),
       .read_act_bank     (read_act_bank),
       .read_act_row      (read_act_row),
       .read_act_aged     (read_act_aged),
-      .write_act_valid   (write_act_valid),
+      .write_act_valid   (write_act_offer),
       .write_act_bank    (write_act_bank),
       .write_act_row     (write_act_row),
       .write_act_aged    (write_act_aged),

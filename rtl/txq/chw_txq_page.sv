@@ -106,11 +106,15 @@ module chw_txq_page
   logic [MAX_BANKS-1:0] pre_reason;
   logic [MAX_BANKS-1:0] protected_bank;
 
+  // Fresh row command for the PC's ACT readiness without and with an ACT
+  // granted in this cycle
+  localparam int ACT_CASES = 2;
   row_class_e row_class_q;
-  row_cand_t fresh;
-  row_class_e fresh_class;
+  row_cand_t [ACT_CASES-1:0] fresh;
+  row_class_e [ACT_CASES-1:0] fresh_class;
   logic keep;
-  logic act_allowed;
+  logic act_granted;
+  logic row_load;
   bank_t pre_start_q;
   logic [MAX_BANKS-1:0] pre_upper;
 
@@ -220,13 +224,13 @@ module chw_txq_page
     logic  aged_found;
     logic  conflict_found;
     logic  idle_found;
-    logic  act_valid;
+    logic  act_offered;
     logic  act_aged;
     logic  use_read;
     bank_t act_bank;
     row_t  act_row;
 
-    act_valid = (read_act_valid || write_act_valid) && act_allowed;
+    act_offered = read_act_valid || write_act_valid;
     if (read_act_valid && write_act_valid) begin
       if (read_act_aged != write_act_aged) act_aged = 1'b1;
       else act_aged = read_act_aged;
@@ -244,46 +248,49 @@ module chw_txq_page
     conflict_found = first_bank(pre_conflict, pre_upper, conflict_bank);
     idle_found = first_bank(pre_idle, pre_upper, idle_bank);
 
-    fresh_class = ROW_CLASS_IDLE_PRE;
-    pre_bank = idle_bank;
-    if (hold_found) begin
-      fresh_class = ROW_CLASS_HOLD_PRE;
-      pre_bank = hold_bank;
-    end else if (aged_found) begin
-      fresh_class = ROW_CLASS_AGED_PRE;
-      pre_bank = aged_bank;
-    end else if (act_valid && act_aged) begin
-      fresh_class = ROW_CLASS_AGED_ACT;
-    end else if (act_valid) begin
-      fresh_class = ROW_CLASS_ACT;
-    end else if (conflict_found) begin
-      fresh_class = ROW_CLASS_CONFLICT_PRE;
-      pre_bank = conflict_bank;
-    end
+    for (int c = 0; c < ACT_CASES; c++) begin
+      logic act_valid;
+      act_valid = act_offered && ((c == 0) ? pc_act_ready : pc_act_next_ready);
 
-    fresh = '0;
-    if (fresh_class == ROW_CLASS_AGED_ACT || fresh_class == ROW_CLASS_ACT) begin
-      // The queues see a new hold one cycle late, so the ACT is checked here
-      fresh.valid = !refresh_hold[act_bank] && !refresh_act_block[act_bank];
-      fresh.req.cmd = ROW_ACT;
-      fresh.req.bank = act_bank;
-      fresh.req.row = act_row;
-    end else begin
-      // A PRE is dropped when this cycle's pick goes to the same bank
-      fresh.valid = (fresh_class != ROW_CLASS_IDLE_PRE || idle_found) &&
-          !(pick_valid && pick_bank == pre_bank);
-      fresh.req.cmd = ROW_PREPB;
-      fresh.req.bank = pre_bank;
+      fresh_class[c] = ROW_CLASS_IDLE_PRE;
+      pre_bank = idle_bank;
+      if (hold_found) begin
+        fresh_class[c] = ROW_CLASS_HOLD_PRE;
+        pre_bank = hold_bank;
+      end else if (aged_found) begin
+        fresh_class[c] = ROW_CLASS_AGED_PRE;
+        pre_bank = aged_bank;
+      end else if (act_valid && act_aged) begin
+        fresh_class[c] = ROW_CLASS_AGED_ACT;
+      end else if (act_valid) begin
+        fresh_class[c] = ROW_CLASS_ACT;
+      end else if (conflict_found) begin
+        fresh_class[c] = ROW_CLASS_CONFLICT_PRE;
+        pre_bank = conflict_bank;
+      end
+
+      fresh[c] = '0;
+      if (fresh_class[c] == ROW_CLASS_AGED_ACT || fresh_class[c] == ROW_CLASS_ACT) begin
+        // The queues see a new hold one cycle late, so the ACT is checked here
+        fresh[c].valid = !refresh_hold[act_bank] && !refresh_act_block[act_bank];
+        fresh[c].req.cmd = ROW_ACT;
+        fresh[c].req.bank = act_bank;
+        fresh[c].req.row = act_row;
+      end else begin
+        // A PRE is dropped when this cycle's pick goes to the same bank
+        fresh[c].valid = (fresh_class[c] != ROW_CLASS_IDLE_PRE || idle_found) &&
+            !(pick_valid && pick_bank == pre_bank);
+        fresh[c].req.cmd = ROW_PREPB;
+        fresh[c].req.bank = pre_bank;
+      end
     end
   end
 
-  // An ACT granted in this cycle takes one tFAW entry from the next ACT
-  assign act_allowed = (row_cand_q.valid && row_grant && row_cand_q.req.cmd == ROW_ACT) ?
-      pc_act_next_ready : pc_act_ready;
-
   // The fresh choice leaves out the offered command's bank, so an offered
   // command that was not granted stays while it is still ready and needed
-  // and nothing of a higher class came up
+  // and nothing of a higher class came up. The grant arrives late, so it
+  // only enables the register and selects between the two fresh choices: an
+  // ACT granted now takes one tFAW entry from the next ACT.
   always_comb begin
     logic  still_needed;
     bank_t bank;
@@ -295,17 +302,18 @@ module chw_txq_page
       still_needed = bank_open_q[bank] && !window_bank_busy[bank] && pre_reason[bank] &&
           pre_ready[bank];
     end
-    keep = row_cand_q.valid && !row_grant && still_needed &&
-        !(fresh.valid && fresh_class > row_class_q);
+    keep = row_cand_q.valid && still_needed && !(fresh[0].valid && fresh_class[0] > row_class_q);
+    act_granted = row_grant && row_cand_q.valid && row_cand_q.req.cmd == ROW_ACT;
+    row_load = row_grant || !keep;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_cand_q  <= '0;
       row_class_q <= ROW_CLASS_IDLE_PRE;
-    end else if (!keep) begin
-      row_cand_q  <= fresh;
-      row_class_q <= fresh_class;
+    end else if (row_load) begin
+      row_cand_q  <= act_granted ? fresh[1] : fresh[0];
+      row_class_q <= act_granted ? fresh_class[1] : fresh_class[0];
     end
   end
 

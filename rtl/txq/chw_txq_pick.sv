@@ -52,8 +52,9 @@ module chw_txq_pick
     write_take  = enable && write_valid && prefer_write;
     bypass_take = enable && bypass_valid && !read_valid && !write_valid;
     pick_valid  = read_take || write_take || bypass_take;
-    if (write_take) pick_req = write_req;
-    else if (read_take) pick_req = read_req;
+    // The request is selected without the enable, which comes late
+    if (write_valid && prefer_write) pick_req = write_req;
+    else if (read_valid) pick_req = read_req;
     else pick_req = bypass_req;
   end
 

@@ -83,6 +83,14 @@ package chw_txq_pkg;
     return next;
   endfunction
 
+  // Which of the queue's own offered commands are on the bank
+  function automatic logic [CLOSING_REFS-1:0] bank_refs_match(input bank_t bank,
+                                                              input closing_refs_t refs);
+    logic [CLOSING_REFS-1:0] match;
+    for (int r = 0; r < CLOSING_REFS; r++) match[r] = refs[r].valid && refs[r].bank == bank;
+    return match;
+  endfunction
+
   // Whether a grant of the previous cycle changed the bank. An entry's copy
   // of its bank's readiness is a cycle older than the bank timer's and does
   // not know these grants yet.

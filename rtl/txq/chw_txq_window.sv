@@ -49,7 +49,6 @@ module chw_txq_window
 
   logic [CAND_PORTS-1:0] granted;
   logic [CAND_PORTS-1:0] slot_done;
-  logic [CAND_PORTS-1:0] need;
   logic [WINDOW_DEPTH-1:0] waiting;
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] same_bank;
   logic [WINDOW_DEPTH-1:0][BG_BITS-1:0] slot_group_q;
@@ -58,18 +57,21 @@ module chw_txq_window
   logic [CAND_PORTS-1:0][MAX_SID_BITS-1:0] cand_sid;
   win_t free_slot;
   logic pick_fire;
-  logic pick_load;
   logic pick_first_half;
   logic pick_single;
   logic pick_close;
   logic [WINDOW_DEPTH-1:0] slot_first_half;
   logic [WINDOW_DEPTH-1:0] slot_single;
   logic [WINDOW_DEPTH-1:0] slot_close;
-  logic [CAND_PORTS-1:0] load_slot;
-  logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] load_onehot;
   col_cand_t [WINDOW_DEPTH-1:0] slot_cand;
-  col_cand_t [CAND_PORTS-1:0] load_cand;
-  logic [CAND_PORTS-1:0] load_pick;
+  col_cand_t pick_cand;
+  col_cand_t [CAND_PORTS-1:0] next_half_cand;
+
+  // Next state for every combination of this cycle's column grants
+  localparam int GRANT_COMBOS = 1 << CAND_PORTS;
+  col_cand_t [GRANT_COMBOS-1:0][CAND_PORTS-1:0] combo_cand;
+  logic [GRANT_COMBOS-1:0][WINDOW_DEPTH-1:0] combo_valid;
+  logic [GRANT_COMBOS-1:0][WINDOW_DEPTH-1:0] combo_offered;
 
   logic [WINDOW_DEPTH-1:0] oldest;
   logic [WINDOW_DEPTH-1:0] second;
@@ -218,39 +220,8 @@ module chw_txq_window
     end
   end
 
-  // Which source refills each free candidate register
-  always_comb begin
-    for (int k = 0; k < CAND_PORTS; k++) begin
-      granted[k] = cand_q[k].valid && cand_grant[k];
-      slot_done[k] = granted[k] && cand_q[k].last;
-      need[k] = !cand_q[k].valid || slot_done[k];
-    end
-    load_slot   = '0;
-    load_onehot = '0;
-    load_pick   = '0;
-    if (need[0] && need[1]) begin
-      load_slot[0]   = |oldest;
-      load_onehot[0] = oldest;
-      load_slot[1]   = |oldest && |second;
-      load_onehot[1] = second;
-      load_pick[0]   = !(|oldest);
-      load_pick[1]   = |oldest && !(|second);
-    end else begin
-      // Beside a busy register only a request that can follow it 2 CK later
-      // is loaded. Another one would not issue any sooner and would block
-      // the register for a better partner.
-      for (int k = 0; k < CAND_PORTS; k++) begin
-        if (need[k]) begin
-          load_slot[k]   = |(waiting & cand_other_group[k]);
-          load_onehot[k] = preferred[k];
-          load_pick[k]   = !(|waiting);
-        end
-      end
-    end
-    pick_load = pick_fire && |load_pick;
-  end
-
-  // First burst of every waiting slot, built ahead and selected by one-hot
+  // First burst of every waiting slot and of this cycle's pick, and the
+  // second burst of each candidate, all built ahead of the grants
   always_comb begin
     for (int s = 0; s < WINDOW_DEPTH; s++) begin
       slot_cand[s] = make_cand(
@@ -264,60 +235,111 @@ module chw_txq_window
         slot_single[s] && slot_close[s]
       );
     end
+    pick_cand = make_cand(
+      pick_req.kind,
+      pick_req.line.bank,
+      pick_req.line.col_pair,
+      pick_req.index,
+      free_slot,
+      pick_first_half,
+      pick_single,
+      pick_single && pick_close
+    );
     for (int k = 0; k < CAND_PORTS; k++) begin
-      load_cand[k] = '0;
-      for (int s = 0; s < WINDOW_DEPTH; s++) begin
-        if (load_onehot[k][s]) load_cand[k] = load_cand[k] | slot_cand[s];
+      next_half_cand[k] = make_cand(
+        slot_req_q[cand_q[k].win_slot].kind,
+        slot_req_q[cand_q[k].win_slot].line.bank,
+        slot_req_q[cand_q[k].win_slot].line.col_pair,
+        slot_req_q[cand_q[k].win_slot].index,
+        cand_q[k].win_slot,
+        1'b1,
+        1'b1,
+        slot_close[cand_q[k].win_slot]
+      );
+    end
+  end
+
+  // Refill of the candidate registers. The grants arrive late in the cycle,
+  // so the next state is worked out for each of their combinations and the
+  // grants only select among the results.
+  always_comb begin
+    for (int g = 0; g < GRANT_COMBOS; g++) begin
+      logic [CAND_PORTS-1:0] done;
+      logic [CAND_PORTS-1:0] need;
+      logic [CAND_PORTS-1:0] load_slot;
+      logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] load_onehot;
+      logic [CAND_PORTS-1:0] load_pick;
+
+      for (int k = 0; k < CAND_PORTS; k++) begin
+        done[k] = cand_q[k].valid && g[k] && cand_q[k].last;
+        need[k] = !cand_q[k].valid || done[k];
+      end
+
+      load_slot   = '0;
+      load_onehot = '0;
+      load_pick   = '0;
+      if (need[0] && need[1]) begin
+        load_slot[0]   = |oldest;
+        load_onehot[0] = oldest;
+        load_slot[1]   = |oldest && |second;
+        load_onehot[1] = second;
+        load_pick[0]   = !(|oldest);
+        load_pick[1]   = |oldest && !(|second);
+      end else begin
+        // Beside a busy register only a request that can follow it 2 CK later
+        // is loaded. Another one would not issue any sooner and would block
+        // the register for a better partner.
+        for (int k = 0; k < CAND_PORTS; k++) begin
+          if (need[k]) begin
+            load_slot[k]   = |(waiting & cand_other_group[k]);
+            load_onehot[k] = preferred[k];
+            load_pick[k]   = !(|waiting);
+          end
+        end
+      end
+
+      combo_valid[g]   = slot_valid_q;
+      combo_offered[g] = slot_offered_q;
+      for (int k = 0; k < CAND_PORTS; k++) begin
+        if (done[k]) begin
+          combo_valid[g][cand_q[k].win_slot]   = 1'b0;
+          combo_offered[g][cand_q[k].win_slot] = 1'b0;
+        end
+      end
+
+      for (int k = 0; k < CAND_PORTS; k++) begin
+        combo_cand[g][k] = cand_q[k];
+        if (cand_q[k].valid && g[k] && !cand_q[k].last) begin
+          combo_cand[g][k] = next_half_cand[k];
+        end else if (need[k] && load_slot[k]) begin
+          combo_cand[g][k] = '0;
+          for (int s = 0; s < WINDOW_DEPTH; s++) begin
+            if (load_onehot[k][s]) combo_cand[g][k] = combo_cand[g][k] | slot_cand[s];
+          end
+          combo_offered[g] = combo_offered[g] | load_onehot[k];
+        end else if (need[k] && load_pick[k] && pick_fire) begin
+          combo_cand[g][k] = pick_cand;
+        end else if (need[k]) begin
+          combo_cand[g][k] = '0;
+        end
+      end
+
+      if (pick_fire) begin
+        combo_valid[g][free_slot]   = 1'b1;
+        combo_offered[g][free_slot] = |load_pick;
       end
     end
   end
 
-  // Candidate registers and slot state
+  // Late select by the grants
   always_comb begin
-    slot_valid_d   = slot_valid_q;
-    slot_offered_d = slot_offered_q;
     for (int k = 0; k < CAND_PORTS; k++) begin
-      if (slot_done[k]) begin
-        slot_valid_d[cand_q[k].win_slot]   = 1'b0;
-        slot_offered_d[cand_q[k].win_slot] = 1'b0;
-      end
+      granted[k]   = cand_q[k].valid && cand_grant[k];
+      slot_done[k] = granted[k] && cand_q[k].last;
     end
-    for (int k = 0; k < CAND_PORTS; k++) begin
-      cand_d[k] = cand_q[k];
-      if (granted[k] && !cand_q[k].last) begin
-        // Second half of the same request
-        cand_d[k] = make_cand(
-          slot_req_q[cand_q[k].win_slot].kind,
-          slot_req_q[cand_q[k].win_slot].line.bank,
-          slot_req_q[cand_q[k].win_slot].line.col_pair,
-          slot_req_q[cand_q[k].win_slot].index,
-          cand_q[k].win_slot,
-          1'b1,
-          1'b1,
-          slot_close[cand_q[k].win_slot]
-        );
-      end else if (need[k] && load_slot[k]) begin
-        cand_d[k] = load_cand[k];
-        slot_offered_d = slot_offered_d | load_onehot[k];
-      end else if (need[k] && load_pick[k] && pick_fire) begin
-        cand_d[k] = make_cand(
-          pick_req.kind,
-          pick_req.line.bank,
-          pick_req.line.col_pair,
-          pick_req.index,
-          free_slot,
-          pick_first_half,
-          pick_single,
-          pick_single && pick_close
-        );
-      end else if (need[k]) begin
-        cand_d[k] = '0;
-      end
-    end
-    if (pick_fire) begin
-      slot_valid_d[free_slot]   = 1'b1;
-      slot_offered_d[free_slot] = pick_load;
-    end
+    slot_valid_d = combo_valid[cand_grant];
+    slot_offered_d = combo_offered[cand_grant];
+    cand_d = combo_cand[cand_grant];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

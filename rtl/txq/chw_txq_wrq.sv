@@ -50,12 +50,13 @@ module chw_txq_wrq
     input  qidx_t         [   CAND_PORTS-1:0]      written_index,
     output logic          [  QUEUE_DEPTH-1:0]      retire,
     // pick rules
-    input  logic                                   pick_enable,
     input  logic                                   write_mode,
     input  logic          [    MAX_BANKS-1:0]      col_stop,
     input  logic          [    MAX_BANKS-1:0]      act_stop,
     input  logic          [    MAX_BANKS-1:0]      bank_ready,
     input  closing_refs_t                          closing,
+    input  closing_refs_t                          touch_refs,
+    input  logic          [ CLOSING_REFS-1:0]      touch_grant,
     input  bank_ref_t                              row_pending,
     input  logic          [       NUM_BG-1:0]      group_busy,
     input  logic          [ MAX_SID_BITS-1:0]      stream_sid,
@@ -150,6 +151,8 @@ module chw_txq_wrq
   logic insert_bank_ready;
   logic [BG_BITS-1:0] insert_group;
   logic insert_group_free;
+  logic [QUEUE_DEPTH-1:0] copy_ready;
+  logic [QUEUE_DEPTH-1:0][CLOSING_REFS-1:0] copy_touch;
   logic [QUEUE_DEPTH-1:0] col_eligible;
   logic [QUEUE_DEPTH-1:0] act_eligible;
   logic [QUEUE_DEPTH-1:0] group_free;
@@ -205,14 +208,24 @@ module chw_txq_wrq
         (insert_line.bank[BANK_BITS-1:BA_BITS] == stream_sid);
   end
 
+  // Copy of the bank readiness for the next cycle. A bank that one of our
+  // own commands changes in this cycle is not ready in the next, and the
+  // grant, which comes late, only clears the copy. Grants of other sources
+  // are checked on the offers in the next cycle.
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      copy_ready[i] = free[i] ? insert_bank_ready : bank_ready[line_q[i].bank];
+      copy_touch[i] = bank_refs_match(free[i] ? insert_line.bank : line_q[i].bank, touch_refs);
+    end
+  end
+
   // Column and ACT pick, only for requests whose bank will be ready
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       logic mode_ok;
       logic request;
       mode_ok = write_mode || promoted_q[i] || aged_q[i];
-      request = pick_enable && (fill_ready[i] || (write_ready[i] && mode_ok)) && ready_q[i] &&
-          !bank_touched(line_q[i].bank, bank_events);
+      request = (fill_ready[i] || (write_ready[i] && mode_ok)) && ready_q[i];
       group_free[i] = group_free_q[i];
       col_eligible[i] = request && page_q[i].hit && !col_stop_q[i] &&
           !bank_in(line_q[i].bank, closing);
@@ -280,17 +293,17 @@ module chw_txq_wrq
     end
   end
 
-  always_comb begin
-    logic [MAX_QUEUE_DEPTH-1:0] padded;
-    logic [QIDX_BITS:0] first;
-    padded = '1;
-    padded[QUEUE_DEPTH-1:0] = valid_q;
-    first = first_clear(padded);
-    free_found = first[QIDX_BITS];
-    free_index = first[INDEX_BITS-1:0];
-    free = '0;
-    free[free_index] = free_found;
-  end
+  chw_txq_free #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_free (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid_q (valid_q),
+      .allocate(alloc_valid),
+      .found_q (free_found),
+      .index_q (free_index),
+      .onehot_q(free)
+  );
 
   // Insert compare against the youngest entry of each line. An entry picked
   // for writing in this cycle is already closed, so a write to its line that
@@ -422,7 +435,7 @@ module chw_txq_wrq
             !group_busy[group_q[i]] && (line_q[i].bank[BANK_BITS-1:BA_BITS] == stream_sid);
         col_stop_q[i] <= free[i] ? insert_col_stop : col_stop[line_q[i].bank];
         act_stop_q[i] <= free[i] ? insert_act_stop : act_stop[line_q[i].bank];
-        ready_q[i] <= free[i] ? insert_bank_ready : bank_ready[line_q[i].bank];
+        ready_q[i] <= copy_ready[i] && !(|(copy_touch[i] & touch_grant));
         group_q[i] <= free[i] ? insert_group : bank_group(line_q[i].bank[BA_BITS-1:0], bg_sel);
         if (alloc[i] || retire[i]) valid_q[i] <= alloc[i];
         strb_q[i] <= strb_next[i];

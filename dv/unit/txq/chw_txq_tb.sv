@@ -396,8 +396,17 @@ module chw_txq_tb #(
     end
   endtask
 
+  // The queue registers a fill result before using it, so the model applies
+  // a fill one cycle after driving it, before that cycle's inserts
+  fill_rec_t last_fill;
+  bit last_fill_valid;
+
   task automatic drive_fill();
     int pick = -1;
+    if (last_fill_valid) begin
+      apply_fill(last_fill);
+      last_fill_valid = 1'b0;
+    end
     fill_valid = 1'b0;
     fill_row = '0;
     fill_half = 1'b0;
@@ -413,6 +422,13 @@ module chw_txq_tb #(
       fill_row = qidx_t'(f.row);
       fill_half = f.half;
       fill_uncorrectable = f.uncorrectable;
+      last_fill = f;
+      last_fill_valid = 1'b1;
+    end
+  endtask
+
+  task automatic apply_fill(fill_rec_t f);
+    begin
       if (f.uncorrectable) begin
         if (!half_full(f.row, f.half)) row_fail_expected[f.row] = 1'b1;
       end else begin
@@ -725,8 +741,8 @@ module chw_txq_tb #(
     for (int b = 0; b < NUM_BANKS; b++) begin
       timer_ready.act[b] = !bank_open[b] && cycle + 2 >= bank_close_cycle[b] + MODEL_RP;
       timer_ready.pre[b] = bank_open[b] && cycle + 1 >= bank_act_cycle[b] + MODEL_RAS;
-      timer_ready.rd[b] = bank_open[b] && cycle + 2 >= bank_act_cycle[b] + MODEL_RCD;
-      timer_ready.wr[b] = timer_ready.rd[b];
+      timer_ready.rd[b]  = bank_open[b] && cycle + 2 >= bank_act_cycle[b] + MODEL_RCD;
+      timer_ready.wr[b]  = timer_ready.rd[b];
     end
   endtask
 
@@ -738,7 +754,7 @@ module chw_txq_tb #(
   endtask
 
   function automatic bit drained();
-    if (pending_write >= 0 || fills.size() != 0) return 1'b0;
+    if (pending_write >= 0 || fills.size() != 0 || last_fill_valid) return 1'b0;
     for (int r = 0; r < QUEUE_DEPTH; r++) if (rob_busy[r] || row_active[r]) return 1'b0;
     return idle && !col_cand[0].valid && !col_cand[1].valid;
   endfunction
@@ -1079,8 +1095,9 @@ module chw_txq_tb #(
     if (!row_cand.valid || row_cand.req.cmd != ROW_ACT) begin
       fail("no ACT offered after the block lifted");
     end else if (row_cand.req.bank != (write_batch ? write_line.bank : read_line.bank)) begin
-      fail($sformatf("first ACT to bank %0d in a %s batch", row_cand.req.bank,
-                     write_batch ? "write" : "read"));
+      fail($sformatf(
+           "first ACT to bank %0d in a %s batch", row_cand.req.bank, write_batch ? "write" : "read"
+           ));
     end
     wait_drained();
   endtask
@@ -1121,6 +1138,7 @@ module chw_txq_tb #(
     foreach (row_active[r]) row_active[r] = 1'b0;
     foreach (bank_open[b]) bank_open[b] = 1'b0;
     fills.delete();
+    last_fill_valid = 1'b0;
     pending_write = -1;
     grants_next = '0;
     pc_grants = '0;
