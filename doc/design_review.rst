@@ -332,6 +332,11 @@ method. The rows give the cases found then and while the change was tested.
      - low
      - Up to four due banks of the SID are held together and the first to close is refreshed.
      - ``refresh_*``, ``top_refresh_*``
+   * - D8
+     - A read conflicts with a row-hit stream on its bank while REFpb is urgent on both PCs of the channel. Each urgent REFpb holds back the other row commands of its PC, tRREFD spans the channel and the urgent PC gets the row half-slots, so the read's ACT finds no slot through the rounds of both PCs. The read waited up to 592 cycles (large build) and the specification gave no bound.
+     - medium
+     - The specification bounds the wait of the oldest aged request by the urgent rounds of both PCs, one tRFCpb, closing and opening the bank, one tFAW and the pipeline (625 cycles at the standard set in the large build, 241 in the small one). The queue's checker asserts it; the line and burst limits follow from it.
+     - ``a_read_starve_bound``, ``a_write_starve_bound``; ``sched_starve_refpb_*``
    * - D9
      - At 480 MHz the queue missed the clock by 225 ps in synthesis of the unit alone: the grant broadcast reached the age matrices through the eligibility of every entry, the RMW fill result reached most of the write queue's state, and the free-entry search fanned out into every insert path. This cycle's column and row grants reached the window's refill choice and the row candidate's class search.
      - medium

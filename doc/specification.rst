@@ -224,6 +224,67 @@ request now waits in the queue through tRCD. Without the protection an aged
 read and an aged write to two rows of one bank closed each other's rows
 forever (``top_random_small`` found it).
 
+A read that needs another row of a bank that a stream of row hits keeps open
+waits for the age cap, for the older requests queued ahead of it and then for
+the bank to be closed and opened for it. Under urgent REFpb the last part is
+dominated by refresh. An urgent refresh candidate holds back every other row
+command of its PC, and the slot packer gives the shared row half-slots to the
+urgent PC, so while both PCs of a channel run urgent rounds their REFpb
+commands alternate, one per tRREFD on the channel, and the read's ACT on
+either PC finds no slot. With S SIDs per PC (1 in the small build, 4 in the
+large one) and one round of 16 REFpb per SID, that is at most 2 x 16 x S
+REFpb. The read's own bank can also be refreshed once on the way, which adds
+tRFCpb. We bound the wait of the oldest aged request of a queue, from the cycle
+it becomes the oldest to its pick, in cycles of 3 CK::
+
+   W = 2 x 16 x S x ceil(tRREFD / 3) + ceil(tRFCpb / 3)
+       + ceil((tRAS + tRP + tRCD) / 3) + ceil(tFAW / 3) + 16
+
+The third term closes the bank (tRAS from its last ACT, then tRP) and opens it
+(tRCD), the fourth lets the ACT wait out one tFAW, and 16 cycles cover the
+window draining and the pipeline from the pick to G. A read line then waits at
+most AGE_CAP + ceil(4 x Q / 3) + W cycles from its insert to its pick, where Q
+is the queue depth, because up to Q older row hits go first at 4 CK of column
+slots each.
+
+For example, at the standard timing set (tCK 0.7 ns, tRREFD 12 CK, tRFCpb
+172 CK, tRAS 47.5 CK, tRP 21.5 CK, tRCD 20 CK, tFAW 25 CK) and AGE_CAP 64:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - S
+     - Q
+     - W (cycles)
+     - Insert to pick (cycles)
+   * - large
+     - 4
+     - 64
+     - 512 + 58 + 30 + 9 + 16 = 625
+     - 64 + 86 + 625 = 775
+   * - small
+     - 1
+     - 32
+     - 128 + 58 + 30 + 9 + 16 = 241
+     - 64 + 43 + 241 = 348
+
+The bound holds in REFpb mode while refresh keeps up, which means that no SID
+owes more than one round beyond the urgency level, the other queue is empty,
+no bank waits for an RFM and the channel is neither quiesced nor in a power
+state. A write batch, REFab urgency, a refresh backlog (after self-refresh, for
+example) and ARFM add their own waits and are not covered. The queue's checker
+counts the cycles for which the same request stays the oldest aged one of its
+queue while the queue may pick, the other queue is empty and no bank waits for
+an RFM, and fails past W. It cannot see the refresh mode or a backlog, so it
+also checks waits that the bound does not cover. The tests
+``sched_starve_refpb_*`` run a row-hit stream on one bank per port with a
+10-line conflicting read every 300 cycles and REFpb urgent from a debt of one
+round, print the worst wait from the AR handshake to the last beat and check
+it against the line bound plus 2 cycles per line of the burst, ceil(RL / 3)
+and 12 cycles of the port (813 cycles in the large build, 386 in the small
+one).
+
 The scheduling figures below come from ``make test TESTS=<test>``; each
 test prints its figure in its log. The random-read runs also print a row-bus
 monitor of channel 0, which shows about 0.44 (small) and 0.45 (large) ACT per
@@ -277,6 +338,16 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
      - both
      - 17 (small) and 25 (large) cycles of command-bus stall, nothing lost
      - at most 60 cycles
+   * - ``sched_starve_refpb_large``, ``sched_starve_refpb_s2_large``
+     - 1, 2
+     - large
+     - 592 and 598 cycles from AR to the last beat of a conflicting read
+     - at most 813, the bound above
+   * - ``sched_starve_refpb_small``, ``sched_starve_refpb_s2_small``
+     - 1, 2
+     - small
+     - 183 and 183 cycles
+     - at most 386
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
 one BL8 burst per PC every 2 CK. Row half-slots are shared: each PC places at

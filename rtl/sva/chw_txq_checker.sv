@@ -4,11 +4,13 @@ module chw_txq_checker
   import chw_txq_pkg::*;
 #(
     parameter  int QUEUE_DEPTH = 64,
+    parameter  int SID_BITS    = 2,
     localparam int INDEX_BITS  = $clog2(QUEUE_DEPTH),
     localparam int COUNT_BITS  = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
+    input timing_t                              timing,
     input logic                                 active,
     input logic                                 write_insert,
     input logic                                 read_insert,
@@ -51,7 +53,9 @@ module chw_txq_checker
     input logic                                 write_take,
     input logic                                 bypass_take,
     input logic         [   MAX_BANKS-1:0]      read_bank_ready,
-    input logic         [   MAX_BANKS-1:0]      write_bank_ready
+    input logic         [   MAX_BANKS-1:0]      write_bank_ready,
+    input logic         [ QUEUE_DEPTH-1:0]      read_starve,
+    input logic         [ QUEUE_DEPTH-1:0]      write_starve
 );
 
   default clocking @(posedge clk);
@@ -188,6 +192,57 @@ module chw_txq_checker
   a_bypass_pick_ready :
   assert property (bypass_take |-> ready.rd[pick_req.line.bank]);
 
+  // Wait of the oldest aged request. The specification bounds it, in
+  // cycles, by the urgent REFpb of both PCs of the channel, one REFpb of its
+  // own bank, closing and opening the bank, one tFAW and the pipeline. The
+  // count runs while the queue may pick, the other queue is empty and no bank
+  // waits for an RFM, which is where the bound is stated.
+  localparam int SIDS = 1 << SID_BITS;
+  localparam int BANKS_PER_ROUND = 16;
+  localparam int PIPELINE_CYCLES = 16;
+
+  function automatic int cycles_of_ck(input int ck);
+    return (ck + 2) / 3;
+  endfunction
+
+  int starve_bound;
+  int read_wait_q;
+  int write_wait_q;
+  logic [QUEUE_DEPTH-1:0] read_starve_q;
+  logic [QUEUE_DEPTH-1:0] write_starve_q;
+  logic read_counted;
+  logic write_counted;
+
+  always_comb begin
+    starve_bound = 2 * BANKS_PER_ROUND * SIDS * cycles_of_ck(int'(timing.rrefd)) +
+        cycles_of_ck(int'(timing.rfcpb)) +
+        (int'(timing.ras_h) + int'(timing.rp_h) + 2 * int'(timing.rcdrd) + 5) / 6 +
+        cycles_of_ck(int'(timing.faw)) + PIPELINE_CYCLES;
+    read_counted = !quiesce && write_count == '0 && act_block == '0;
+    write_counted = !quiesce && read_count == '0 && act_block == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_q <= 0;
+      write_wait_q <= 0;
+      read_starve_q <= '0;
+      write_starve_q <= '0;
+    end else begin
+      read_starve_q  <= read_starve;
+      write_starve_q <= write_starve;
+      if (read_starve == '0 || read_starve != read_starve_q) read_wait_q <= 0;
+      else if (read_counted) read_wait_q <= read_wait_q + 1;
+      if (write_starve == '0 || write_starve != write_starve_q) write_wait_q <= 0;
+      else if (write_counted) write_wait_q <= write_wait_q + 1;
+    end
+  end
+
+  a_read_starve_bound :
+  assert property (read_wait_q <= starve_bound);
+  a_write_starve_bound :
+  assert property (write_wait_q <= starve_bound);
+
   // Quiesce
   a_quiesce_no_pick :
   assert property (quiesce |-> !pick_valid);
@@ -197,10 +252,12 @@ module chw_txq_checker
 endmodule
 
 bind chw_txq chw_txq_checker #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .SID_BITS   (SID_BITS)
 ) u_chw_txq_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .timing          (cfg_timing),
     .active          (active_q),
     .write_insert    (write_insert),
     .read_insert     (read_insert),
@@ -243,5 +300,7 @@ bind chw_txq chw_txq_checker #(
     .write_take      (write_take),
     .bypass_take     (bypass_take),
     .read_bank_ready (read_bank_ready),
-    .write_bank_ready(write_bank_ready)
+    .write_bank_ready(write_bank_ready),
+    .read_starve     (u_rdq.starve_valid ? u_rdq.age_grant[2] : '0),
+    .write_starve    (u_wrq.starve_valid ? u_wrq.age_grant[2] : '0)
 );

@@ -897,12 +897,27 @@ endtask
 // ---------------------------------------------------------------------------
 // A stream of row hits against a conflicting request and urgent refresh
 
+// Wait of a read burst that conflicts with a row-hit stream under urgent
+// REFpb, AR handshake to the last beat, by the formula of the specification:
+// the age cap, the hits queued ahead, the bound on the oldest aged request,
+// the burst's own lines, RL and the port pipeline
+function automatic int refpb_conflict_limit(int age_cap, int lines);
+  int sids;
+  int aged_bound;
+  sids = 1 << SID_BITS;
+  aged_bound = 2 * 16 * sids * ((int'(sched_timing.rrefd) + 2) / 3) +
+      (int'(sched_timing.rfcpb) + 2) / 3 +
+      (int'(sched_timing.ras_h) + int'(sched_timing.rp_h) + 2 * int'(sched_timing.rcdrd) + 5) / 6 +
+      (int'(sched_timing.faw) + 2) / 3 + 16;
+  return age_cap + (4 * QUEUE_DEPTH + 2) / 3 + aged_bound + 2 * lines + (int'(sched_timing.rl) + 2) / 3 + 12;
+endfunction
+
 // Every port reads one row of one bank without pause. A read of another row
 // of that bank is aged after AGE_CAP cycles, and from then on the bank takes
 // no new column picks, so we allow AGE_CAP again for the window to drain and
 // 100 cycles for PRE, ACT and the read itself. With +PER_BANK the runs are
 // long enough for urgent REFpb rounds, which outrank the queue, so there the
-// conflicting reads only have to finish and the hit bank must be refreshed.
+// limit is the bound of the specification and the hit bank must be refreshed.
 task automatic test_sched_starve();
   int per_bank;
   int age_cap;
@@ -922,7 +937,7 @@ task automatic test_sched_starve();
   foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
   pick_storm_banks(1, 2);
   age_cap = int'(sched_sched0[7:0]);
-  limit = 2 * age_cap + 100;
+  limit = per_bank ? refpb_conflict_limit(age_cap, 10) : 2 * age_cap + 100;
   start = cycle;
   worst = 0;
   samples = 0;
@@ -960,9 +975,9 @@ task automatic test_sched_starve();
   join
   wait_idle(20_000, "row hits");
   print_row_bus("row hits", start, cycle);
-  $display("tb_hbmc: conflicting read inside a row-hit stream: %0d cycles at worst, limit %s (%0d samples)",
-           worst, per_bank ? "none under urgent REFpb" : $sformatf("%0d", limit), samples);
-  if (!per_bank && worst > limit)
+  $display("tb_hbmc: conflicting read inside a row-hit stream%s: %0d cycles at worst, limit %0d (%0d samples)",
+           per_bank ? " under urgent REFpb" : "", worst, limit, samples);
+  if (worst > limit)
     tb_fail($sformatf("a conflicting read waited %0d cycles behind row hits, limit %0d", worst,
                       limit));
 

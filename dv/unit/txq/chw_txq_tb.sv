@@ -1211,6 +1211,13 @@ module chw_txq_tb #(
     cfg_timing = '0;
     cfg_timing.bg_sel[1] = 2'd3;
     cfg_timing.bg_sel[0] = 2'd2;
+    // Only the queue checker's wait bound reads these, at the standard set
+    cfg_timing.ras_h = 95;
+    cfg_timing.rp_h = 43;
+    cfg_timing.rcdrd = 20;
+    cfg_timing.faw = 25;
+    cfg_timing.rrefd = 12;
+    cfg_timing.rfcpb = 172;
     rd_valid = 1'b0;
     wr_valid = 1'b0;
     rd_line = '0;
