@@ -341,4 +341,4 @@ method. The rows give the cases found then and while the change was tested.
      - At 480 MHz the queue missed the clock by 225 ps in synthesis of the unit alone: the grant broadcast reached the age matrices through the eligibility of every entry, the RMW fill result reached most of the write queue's state, and the free-entry search fanned out into every insert path. This cycle's column and row grants reached the window's refill choice and the row candidate's class search.
      - medium
      - Grants of other sources are checked on the best offers only, and our own grants clear the readiness copies; the window and the row candidate work out their next state ahead and the grants select it; the free entry is chosen a cycle ahead; fill results and the scheduling fields are registered at the inputs.
-     - ``make synth-units`` (chw_txq); ``txq_*``
+     - ``make synth-units`` (chw_txq), which now meets the clock with 10 ps to spare by its layout estimate; ``txq_*``

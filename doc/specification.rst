@@ -301,12 +301,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_random_small``
      - 1
      - small
-     - 91.8% and 93.1% of the activate bound (0.16 lines per CK per PC)
+     - 92.6% and 92.3% of the activate bound (0.16 lines per CK per PC)
      - at least 90%
    * - ``top_perf_random_s2_small``
      - 2
      - small
-     - 92.7% and 90.6%
+     - 92.6% and 93.8%
      - at least 90%
    * - ``top_perf_random_large``
      - 1
@@ -316,12 +316,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_random_s2_large``
      - 2
      - large
-     - 93.3% to 94.0%
+     - 93.3% to 94.1%
      - at least 90%
    * - ``top_perf_sequential_small``
      - 1
      - small
-     - 94.5% and 94.8% of peak data-bus use, REFpb on
+     - 94.7% and 94.5% of peak data-bus use, REFpb on
      - at least 90%
    * - ``top_perf_sequential_large``
      - 1
@@ -336,7 +336,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_mrs_saturated_small``, ``top_mrs_saturated_large``
      - 1
      - both
-     - 17 (small) and 25 (large) cycles of command-bus stall, nothing lost
+     - 22 (small) and 25 (large) cycles of command-bus stall, nothing lost
      - at most 60 cycles
    * - ``sched_starve_refpb_large``, ``sched_starve_refpb_s2_large``
      - 1, 2
