@@ -228,10 +228,11 @@ A read that needs another row of a bank that a stream of row hits keeps open
 waits for the age cap, for the older requests queued ahead of it and then for
 the bank to be closed and opened for it. Under urgent REFpb the last part is
 dominated by refresh. An urgent refresh candidate holds back every other row
-command of its PC, and the slot packer gives the shared row half-slots to the
-urgent PC, so while both PCs of a channel run urgent rounds their REFpb
-commands alternate, one per tRREFD on the channel, and the read's ACT on
-either PC finds no slot. With S SIDs per PC (1 in the small build, 4 in the
+command of its PC. Because tRREFD spans the channel, the read's ACT is also
+legal only in the cycles in which the other PC's next urgent REFpb is legal,
+and the slot packer gives those half-slots to the urgent PC. The ACT therefore
+waits through the urgent rounds of both PCs, whose REFpb commands follow each
+other tRREFD apart on the channel. With S SIDs per PC (1 in the small build, 4 in the
 large one) and one round of 16 REFpb per SID, that is at most 2 x 16 x S
 REFpb. The read's own bank can also be refreshed once on the way, which adds
 tRFCpb. We bound the wait of the oldest aged request of a queue, from the cycle
