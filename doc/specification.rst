@@ -154,7 +154,23 @@ the previous cycle that changed the bank is seen in the broadcast, and the
 bank's requests sit out that cycle. A request therefore enters the issue window
 only once tRCD lets its first burst go, and an ACT is offered only to a bank
 whose tRP, tRC and auto-precharge timers have run out and only while tRRD,
-tFAW and tRFC allow an ACT on the PC. A row command that was offered but not
+tFAW and tRFC allow an ACT on the PC.
+
+The grants of G come late in the cycle, so the queue's next candidates depend
+on them only through a final select between choices made beforehand. The
+column window works out its next candidate registers for each of the four
+combinations of the two column grants, and the row candidate register holds
+two fresh choices, one for the PC's ACT readiness as it stands and one as if
+the offered ACT were granted. A request copies its bank's readiness cleared
+for the banks of our own candidates, and the grant only selects the cleared
+copy. Grants of other sources (refresh, reconfiguration, training) are
+compared with the bank of each queue's best column request and best ACT, and
+such an offer sits out the cycle instead of the next-best request taking its
+place. The free entry of each queue is chosen one cycle ahead from the
+registered valid bits, so an entry freed in one cycle takes an insert from the
+cycle after the next. RMW fill results and the scheduling register fields are
+registered at the queue's inputs, which delays a settle report by one cycle
+and a register change by one cycle. A row command that was offered but not
 granted stays while it is still ready and nothing of a higher class came up;
 otherwise the row command is chosen afresh every cycle. Without readiness a
 single ACT or PRE waiting out a timer used to block the PC's only row candidate,
@@ -208,6 +224,68 @@ request now waits in the queue through tRCD. Without the protection an aged
 read and an aged write to two rows of one bank closed each other's rows
 forever (``top_random_small`` found it).
 
+A read that needs another row of a bank that a stream of row hits keeps open
+waits for the age cap, for the older requests queued ahead of it and then for
+the bank to be closed and opened for it. Under urgent REFpb the last part is
+dominated by refresh. An urgent refresh candidate holds back every other row
+command of its PC. Because tRREFD spans the channel, the read's ACT is also
+legal only in the cycles in which the other PC's next urgent REFpb is legal,
+and the slot packer gives those half-slots to the urgent PC. The ACT therefore
+waits through the urgent rounds of both PCs, whose REFpb commands follow each
+other tRREFD apart on the channel. With S SIDs per PC (1 in the small build, 4 in the
+large one) and one round of 16 REFpb per SID, that is at most 2 x 16 x S
+REFpb. The read's own bank can also be refreshed once on the way, which adds
+tRFCpb. We bound the wait of the oldest aged request of a queue, from the cycle
+it becomes the oldest to its pick, in cycles of 3 CK::
+
+   W = 2 x 16 x S x ceil(tRREFD / 3) + ceil(tRFCpb / 3)
+       + ceil((tRAS + tRP + tRCD) / 3) + ceil(tFAW / 3) + 16
+
+The third term closes the bank (tRAS from its last ACT, then tRP) and opens it
+(tRCD), the fourth lets the ACT wait out one tFAW, and 16 cycles cover the
+window draining and the pipeline from the pick to G. A read line then waits at
+most AGE_CAP + ceil(4 x Q / 3) + W cycles from its insert to its pick, where Q
+is the queue depth, because up to Q older row hits go first at 4 CK of column
+slots each.
+
+For example, at the standard timing set (tCK 0.7 ns, tRREFD 12 CK, tRFCpb
+172 CK, tRAS 47.5 CK, tRP 21.5 CK, tRCD 20 CK, tFAW 25 CK) and AGE_CAP 64:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - S
+     - Q
+     - W (cycles)
+     - Insert to pick (cycles)
+   * - large
+     - 4
+     - 64
+     - 512 + 58 + 30 + 9 + 16 = 625
+     - 64 + 86 + 625 = 775
+   * - small
+     - 1
+     - 32
+     - 128 + 58 + 30 + 9 + 16 = 241
+     - 64 + 43 + 241 = 348
+
+The bound holds in REFpb mode while refresh keeps up, which means that no SID
+owes more than one round beyond the urgency level, the other queue is empty,
+no bank waits for an RFM and the channel is neither quiesced nor in a power
+state. A write batch, REFab urgency, a refresh backlog (after self-refresh, for
+example) and ARFM add their own waits and are not covered. The queue's checker
+counts the cycles for which the same request stays the oldest aged one of its
+queue while the queue may pick, the other queue is empty and no bank waits for
+an RFM, and fails past W. It cannot see the refresh mode or a backlog, so it
+also checks waits that the bound does not cover. The tests
+``sched_starve_refpb_*`` run a row-hit stream on one bank per port with a
+10-line conflicting read every 300 cycles and REFpb urgent from a debt of one
+round, print the worst wait from the AR handshake to the last beat and check
+it against the line bound plus 2 cycles per line of the burst, ceil(RL / 3)
+and 12 cycles of the port (813 cycles in the large build, 386 in the small
+one).
+
 The scheduling figures below come from ``make test TESTS=<test>``; each
 test prints its figure in its log. The random-read runs also print a row-bus
 monitor of channel 0, which shows about 0.44 (small) and 0.45 (large) ACT per
@@ -224,12 +302,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_random_small``
      - 1
      - small
-     - 91.8% and 93.1% of the activate bound (0.16 lines per CK per PC)
+     - 92.6% and 92.3% of the activate bound (0.16 lines per CK per PC)
      - at least 90%
    * - ``top_perf_random_s2_small``
      - 2
      - small
-     - 92.7% and 90.6%
+     - 92.6% and 93.8%
      - at least 90%
    * - ``top_perf_random_large``
      - 1
@@ -239,12 +317,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_random_s2_large``
      - 2
      - large
-     - 93.3% to 94.0%
+     - 93.3% to 94.1%
      - at least 90%
    * - ``top_perf_sequential_small``
      - 1
      - small
-     - 94.5% and 94.8% of peak data-bus use, REFpb on
+     - 94.7% and 94.5% of peak data-bus use, REFpb on
      - at least 90%
    * - ``top_perf_sequential_large``
      - 1
@@ -259,8 +337,18 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_mrs_saturated_small``, ``top_mrs_saturated_large``
      - 1
      - both
-     - 17 (small) and 25 (large) cycles of command-bus stall, nothing lost
+     - 22 (small) and 25 (large) cycles of command-bus stall, nothing lost
      - at most 60 cycles
+   * - ``sched_starve_refpb_large``, ``sched_starve_refpb_s2_large``
+     - 1, 2
+     - large
+     - 592 and 598 cycles from AR to the last beat of a conflicting read
+     - at most 813, the bound above
+   * - ``sched_starve_refpb_small``, ``sched_starve_refpb_s2_small``
+     - 1, 2
+     - small
+     - 183 and 183 cycles
+     - at most 386
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
 one BL8 burst per PC every 2 CK. Row half-slots are shared: each PC places at
