@@ -137,15 +137,17 @@ Murphi (``make model``); see :doc:`verification`.
 Command pipeline
 ----------------
 
-A command passes three stages. In P the queue picks one column request into
-its issue window and chooses one row command, both from bank readiness that
-the bank timer registered in the previous cycle. In G the slot packer chooses,
-per PC, among the sources by priority, finds each candidate's earliest legal
-half-slot from the bank timers, places both PCs' commands and grants.
-Candidates are registered outputs of the sources and grants are combinational,
-so a source sees its grant in the same cycle. In E the commands are encoded
-into the output register. The grant broadcast (``pc_grants_t``) is visible in E
-and the command is on the frame in the cycle after E.
+A command passes three stages. In P each source chooses its candidates for the
+next cycle and registers them, and the bank timer registers the expiry masks
+that its timers will have in the next cycle. In G the slot packer reads only
+registers. It selects each candidate's masks by bank, chooses per PC among the
+sources by priority, places both PCs' commands and grants. The grants go back
+to the sources in the same cycle, and each source answers with a select
+between next candidates it prepared before the grant. In E the commands are
+encoded into the output register. The grant broadcast (``pc_grants_t``) is
+visible in E and the command is on the frame in the cycle after E. The stage
+boundaries and the combinational crossings are described under
+`Grant stage`_ below.
 
 The queue offers only commands that will be legal when they reach G. Each
 request keeps a copy of its bank's readiness for its next command (RD or WR on
@@ -271,6 +273,202 @@ training, normal refresh and RFM, queue. The channel mode limits what may
 issue: quiesced (no queue commands), WDQS-to-CK training (only REF, RFM, NOP and
 MRS), power-down (only PDX), self-refresh (only SRX).
 
+Grant stage
+-----------
+
+G is the loop that sets the clock, because a grant changes both the next
+candidates and the timers that judge them. We therefore keep every compare and
+adder out of G. A timer is turned into an expiry mask one cycle ahead and kept
+in a register, and a value that a grant can write has its mask prepared for
+every half or slot the grant can take. G then consists of a select by bank,
+an AND of masks, source priority, placement and the grants, and what follows a
+grant is a select. P of a command runs in the same cycle as G of the command
+granted before it, which is why P reads that cycle's grants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Reads
+     - Registers at its end
+   * - P
+     - the sources' own state, this cycle's grants
+     - candidates of every source (row, column, MRS, power), refresh urgency,
+       the bank timer's and channel timer's masks for the next cycle
+   * - G
+     - only the registers of P, the timer table and the mode
+     - the timers' values, the grant broadcast, the priority bit
+   * - E
+     - the grant broadcast
+     - the PHY command frame
+
+The G path in a cycle runs as follows:
+
+#. Each candidate's bank index (a register of its source) selects that bank's
+   masks for the candidate's command (a 64-to-1 select in the large build).
+#. The bank masks are ANDed with the PC and channel masks, the mode, column
+   slot ownership and the same-PC column conflict, which gives a half-slot mask
+   per row source and a column-slot mask per column source.
+#. Source priority picks one row source per PC, row placement finds both PCs'
+   halves, and column placement fills the PC's own slots.
+#. The grants go to the sources, which select their next candidates, and to
+   the bank and channel timers, which select their next masks and values by the
+   granted position.
+
+The only compares left in G are equalities between fields of two registered
+candidates: the bank group and SID of two bursts placed in one cycle, and the
+bank of a PRE against the column candidates of its PC. They run beside the bank
+select in step 1. Row placement tries every half the leading PC can take and
+selects the follower's half by the leader's, so no priority encoder waits for
+another.
+
+Masks
+~~~~~
+
+A mask bit h is set when the command may start at half h of the cycle (halves
+0 to 5), or for column commands in slot s (half 2s). The masks of cycle c+1 are
+computed in cycle c from the values the timers will hold in c+1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mask
+     - Scope
+     - Bit h set when
+   * - ``act``
+     - bank
+     - h is rising, the bank is closed, and tRC, tRP, tRFCpb and the
+       auto-precharge close have run out by h+2
+   * - ``pre``
+     - bank
+     - tRAS, tRTP and tWR have run out by h
+   * - ``idle``
+     - bank
+     - tRC, tRP, tRFCpb and the auto-precharge close have run out by h
+   * - ``rd``, ``wr``
+     - bank
+     - the bank is open and tRCDRD (tRCDWR) has run out by 2s
+   * - ``act``
+     - PC
+     - tRRD, the fourth-last ACT plus tFAW and tRFCab have run out by h+2
+   * - ``pb``
+     - PC
+     - tRRD, tRFCab and the tRFCpb that ends a REFpb round have run out by h
+   * - ``ab``
+     - PC
+     - tRFCab has run out by h
+   * - ``round``
+     - PC
+     - the tRFCpb that ends a REFpb round has run out by h
+   * - ``rd``, ``wr``
+     - PC, bank group, SID
+     - tCCDS, tWTRS, tRTW (PC), tCCDL, tWTRL (group) and tCCDR (other SID)
+       have run out by 2s
+   * - ``rrefd``, ``mrd``, ``mod``, ``rdmrs``, ``exit``
+     - channel
+     - the channel timer has run out by h (tRREFD at h+2 for an ACT)
+
+The commands combine them in G as follows. ACT takes the bank and PC ``act``
+masks. PREpb takes the bank ``pre`` mask and PREab the AND of every bank's.
+REFpb and RFMpb take the bank's ``idle`` mask, a closed bank, the PC ``pb``
+mask and, for REFpb, a bank not yet refreshed in this round. REFab and RFMab
+take no open bank, the AND of every bank's ``idle`` mask and the PC ``ab``
+mask, and RFMab also the PC ``round`` mask. The ANDs over all banks and the OR of the open
+bits are made from registers in G beside the bank select, so no grant reaches
+them.
+
+Preparing the next mask
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A timer that no grant writes counts down by six halves, so bit k of its next
+mask is set when its current value is at most k+6. That is a compare with a
+constant on a register and runs beside G. A grant writes one of the values that
+the timer table summed ahead for each half or slot the grant can take, and the
+table also registers the mask of each of those values. The next mask of a
+written timer is therefore the table's mask at the granted position, and that
+of a timer that keeps the larger of its own and the written value is the AND
+of its count-down mask and the table's mask, because a maximum has run out
+exactly when both values have.
+
+For example, with the reset timing set (tRC 69 CK, tRP 43 halves) an ACT
+granted at half 2 writes ``act_rc[1]``, which is 2 + 2 + 138 - 6 = 136 halves
+in the next cycle's time base. The table holds the mask of that value (all
+zero) beside it, and the bank's next ``act`` mask is that register, selected by
+rise index 1. A PRE granted at half 3 selects ``pre_rp[3]``, which is 3 + 43
+rounded up to the rising half 46, less 6, so 40 halves, and its mask is again
+all zero.
+
+The per-bank reopen and precharge timers are written by several commands and
+keep the larger value. A grant writes its value into a second register of the
+bank, and the next cycle folds the larger of the two into the timer, where both
+are registers. The timer's value is the larger of the two registers and its
+mask is the AND of their masks. The bank-group and PC column timers compare
+the counted-down value with every value a grant could write before the grant
+arrives, and the grant selects the result. All other timers gate the command
+that writes them, so their old value has run out and the grant overwrites it.
+
+A grant finds its bank's row of registers through a decode of each candidate's
+bank made from the candidate registers, ANDed with the grant of that source.
+The same holds for the bank group and SID of a column grant and for the REFpb
+that completes a round, which is computed per candidate ahead.
+
+Sources
+~~~~~~~
+
+Every source offers its candidates from registers. Its next candidate depends
+on a grant of this cycle only through a select between two choices made before
+the grant arrives: the one for a granted candidate and the one for a candidate
+that stays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Registered outputs
+     - Next candidate when granted
+   * - ``chw_txq``
+     - row candidate, two column candidates, readiness copies
+     - the row command chosen without the granted bank, and for each column
+       register the window's next burst for both outcomes
+   * - ``chw_refresh``
+     - candidate and urgency per PC
+     - the next bank of the round, or the next obligation, chosen beforehand
+   * - ``chw_recfg``
+     - row and MRS candidates
+     - the next step of the sequence
+   * - ``chw_train``
+     - row and column candidates
+     - the next command of the pattern or sweep
+   * - ``chw_pwr``
+     - candidate, exit flag and PREab candidate
+     - the next power state
+
+Combinational crossings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every other signal between the command path and another unit leaves its unit
+from a register. The budgets below hold at the slow corner with the 60 ps
+clock uncertainty, and are counted from the clock edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Budget
+   * - row, column, MRS and power grants (``pack_*_grant``)
+     - ``chw_slot_pack`` to ``chw_txq``, ``chw_refresh``, ``chw_recfg``,
+       ``chw_train``, ``chw_pwr``
+     - valid at the slot packer's port by 1300 ps; the source has 600 ps to
+       its register inputs
+   * - held queue row candidate, maintenance row candidate and its grant split
+     - ``chw_channel`` glue between ``chw_txq``, ``chw_train``, ``chw_pwr``
+       and ``chw_slot_pack``
+     - 80 ps (one select), taken from the slot packer's 1300 ps
+   * - ``pack_chan_busy``
+     - ``chw_slot_pack`` to ``chw_recfg``
+     - 200 ps (an OR of timer registers)
+
 Bank timing
 -----------
 
@@ -278,13 +476,8 @@ The bank timer keeps, per bank, its state, its open row and the earliest half
 at which each command may go; per bank group the tCCD and tWTR timers; per PC
 tRRD, tRFC, tRTW, tCCDR and the last four ACT times. The slot packer keeps the
 timers that span the channel (tRREFD across PCs, tMRD, tMOD, tRDMRS, tXP, tXS)
-and checks two candidates placed in one cycle against each other. The G stage
-is the critical loop: each candidate's timers are read out ahead and corrected
-for the previous cycle's grants, and the values a grant would set are summed
-ahead for every half-slot, so G only compares, places and selects. Timers that
-keep the larger of their own and a granted value (the bank-group and PC column
-timers) compare against every value a grant could write before the grant
-arrives.
+and checks two candidates placed in one cycle against each other. All of them
+are read in G only through their registered masks.
 
 Each cycle the bank timer registers the readiness bits of ``timer_ready_t`` for
 its queue. A bit compares a timer of this cycle with a fixed horizon in halves,
