@@ -79,6 +79,7 @@ synth-units:
 	tools/synth.sh -G SID_BITS=2 chw_refresh $(BUILD)/synth/chw_refresh $(SYNTH_UNIT_LISTS) rtl/refresh/files.f
 	tools/synth.sh -G NUM_CHANNELS=4 -G SID_BITS=2 -G QUEUE_DEPTH=64 chw_csr $(BUILD)/synth/chw_csr $(SYNTH_UNIT_LISTS) rtl/cfg/files_csr.f
 	tools/synth.sh -G NUM_CHANNELS=4 chw_recfg $(BUILD)/synth/chw_recfg $(SYNTH_UNIT_LISTS) rtl/cfg/files_recfg.f
+	tools/synth.sh -G SID_BITS=2 chw_slot_pack $(BUILD)/synth/chw_slot_pack $(SYNTH_UNIT_LISTS) rtl/cmd/files.f
 
 # SymbiYosys proofs at small sizes
 FORMAL_JOBS ?= 4
