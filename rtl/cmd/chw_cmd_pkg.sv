@@ -79,6 +79,71 @@ package chw_cmd_pkg;
     rise_set_t exit_xs;
   } timer_sets_t;
 
+  // Expiry masks of the values in timer_sets_t, registered beside them
+  typedef ready_mask_t [RISE_ENTRIES-1:0] rise_mask_t;
+  typedef ready_mask_t [HALF_ENTRIES-1:0] any_mask_t;
+
+  typedef struct packed {
+    rise_mask_t act_rc;
+    rise_mask_t act_rcdrd;
+    rise_mask_t act_rcdwr;
+    rise_mask_t act_ras;
+    rise_mask_t act_ap_ras;
+    rise_mask_t act_rrd;
+    any_mask_t  pre_rp;
+    rise_mask_t rd_rtp;
+    rise_mask_t rd_ap;
+    rise_mask_t rd_ccds;
+    rise_mask_t rd_ccdl;
+    rise_mask_t rd_ccdr;
+    rise_mask_t rd_rtw;
+    rise_mask_t rd_rdmrs;
+    rise_mask_t wr_wr;
+    rise_mask_t wr_ap;
+    rise_mask_t wr_ccds;
+    rise_mask_t wr_ccdl;
+    rise_mask_t wr_wtrs;
+    rise_mask_t wr_wtrl;
+    rise_mask_t ref_rfcpb;
+    rise_mask_t ref_rrd;
+    rise_mask_t ref_rrefd;
+    rise_mask_t ref_rfcab;
+    rise_mask_t mrs_mrd;
+    rise_mask_t mrs_mod;
+    rise_mask_t exit_xp;
+    rise_mask_t exit_xs;
+  } timer_masks_t;
+
+  // Row commands other than PRE start on rising edges
+  localparam half_mask_t RISING_HALVES = half_mask_t'(6'b010101);
+
+  // Expiry masks of one bank: ACT start halves, PRE halves, idle halves for
+  // refresh, and RD and WR slots
+  typedef struct packed {
+    half_mask_t act;
+    half_mask_t pre;
+    half_mask_t idle;
+    slot_mask_t rd;
+    slot_mask_t wr;
+  } bank_masks_t;
+
+  // Expiry masks of the PC: ACT, per-bank refresh, all-bank refresh, round,
+  // and the PC column timers
+  typedef struct packed {
+    half_mask_t  act;
+    half_mask_t  pb;
+    ready_mask_t rfc;
+    half_mask_t  round;
+    slot_mask_t  rd;
+    slot_mask_t  wr;
+  } pc_masks_t;
+
+  // Values written by a grant into a bank's timers that keep the larger value
+  typedef struct packed {
+    half_count_t act;
+    half_count_t pre;
+  } bank_written_t;
+
   // Column pairs two CK apart inside one cycle
   typedef struct packed {
     logic ccds;
@@ -104,6 +169,43 @@ package chw_cmd_pkg;
     col_req_t req;
     cslot_t slot;
   } col_place_t;
+
+  function automatic half_count_t count_down(half_count_t value);
+    return (value > half_count_t'(HALVES_PER_CYCLE)) ? value - half_count_t'(HALVES_PER_CYCLE) : '0;
+  endfunction
+
+  // Bit k is set when the timer has expired by half k of this cycle
+  function automatic ready_mask_t ready_by(half_count_t value);
+    ready_mask_t mask;
+    logic high_zero;
+    high_zero = (value[HALF_COUNT_BITS-1:HALF_INDEX_BITS] == '0);
+    for (int k = 0; k < HALF_LIMIT; k++) begin
+      mask[k] = high_zero && (value[HALF_INDEX_BITS-1:0] <= HALF_INDEX_BITS'(k));
+    end
+    return mask;
+  endfunction
+
+  // Mask of the counted-down value in the next cycle, as compares with constants
+  function automatic ready_mask_t decay_mask(half_count_t value);
+    ready_mask_t mask;
+    for (int k = 0; k < HALF_LIMIT; k++) begin
+      mask[k] = value <= half_count_t'(k + HALVES_PER_CYCLE);
+    end
+    return mask;
+  endfunction
+
+  // Halves and column slots of a mask at which a command may start
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic half_mask_t start_halves(ready_mask_t mask);
+    return mask[HALVES_PER_CYCLE-1:0];
+  endfunction
+
+  function automatic slot_mask_t start_slots(ready_mask_t mask);
+    slot_mask_t slots;
+    for (int slot = 0; slot < CK_PER_CYCLE; slot++) slots[slot] = mask[2*slot];
+    return slots;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pin levels
   localparam logic H = 1'b1;

@@ -1,28 +1,32 @@
 // Per-placement timer values of a channel, registered from the timing set
 //
 // Every value a grant can write into a timer is summed here ahead of time, for
-// each half or column slot the grant may take, so the grant stage only selects
-// and compares. Values are relative to half 0 of the cycle after the grant.
+// each half or column slot the grant may take, together with its expiry mask,
+// so the grant stage only selects. Values are relative to half 0 of the cycle
+// after the grant.
 // The table is empty in the first cycle after reset, so we hold grants until
 // table_valid rises.
 module chw_cmd_timer_table
   import chw_pkg::*;
   import chw_cmd_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // RL and tREFI are read by the data path and refresh, not here
-    input  timing_t                cfg_timing,
+    input  timing_t                 cfg_timing,
     /* verilator lint_on UNUSEDSIGNAL */
-    output timer_sets_t            table_sets,
-    output pair_fit_t              table_pair_fit,
-    output logic        [1:0][1:0] table_bg_sel,
-    output logic                   table_valid
+    output timer_sets_t             table_sets,
+    output timer_masks_t            table_masks,
+    output pair_fit_t               table_pair_fit,
+    output logic         [1:0][1:0] table_bg_sel,
+    output logic                    table_valid
 );
 
   timer_sets_t sets_d;
   timer_sets_t sets_q;
+  timer_masks_t masks_d;
+  timer_masks_t masks_q;
   pair_fit_t pair_fit_d;
   pair_fit_t pair_fit_q;
   logic [1:0][1:0] bg_sel_q;
@@ -99,21 +103,60 @@ module chw_cmd_timer_table
     pair_fit_d.wtrl = (int'(cfg_timing.wl) + 2 + int'(cfg_timing.wtrl) <= 2);
   end
 
+  // Masks of the values, registered with them
+  always_comb begin
+    for (int entry = 0; entry < RISE_ENTRIES; entry++) begin
+      masks_d.act_rc[entry] = ready_by(sets_d.act_rc[entry]);
+      masks_d.act_rcdrd[entry] = ready_by(sets_d.act_rcdrd[entry]);
+      masks_d.act_rcdwr[entry] = ready_by(sets_d.act_rcdwr[entry]);
+      masks_d.act_ras[entry] = ready_by(sets_d.act_ras[entry]);
+      masks_d.act_ap_ras[entry] = ready_by(sets_d.act_ap_ras[entry]);
+      masks_d.act_rrd[entry] = ready_by(sets_d.act_rrd[entry]);
+      masks_d.rd_rtp[entry] = ready_by(sets_d.rd_rtp[entry]);
+      masks_d.rd_ap[entry] = ready_by(sets_d.rd_ap[entry]);
+      masks_d.rd_ccds[entry] = ready_by(sets_d.rd_ccds[entry]);
+      masks_d.rd_ccdl[entry] = ready_by(sets_d.rd_ccdl[entry]);
+      masks_d.rd_ccdr[entry] = ready_by(sets_d.rd_ccdr[entry]);
+      masks_d.rd_rtw[entry] = ready_by(sets_d.rd_rtw[entry]);
+      masks_d.rd_rdmrs[entry] = ready_by(sets_d.rd_rdmrs[entry]);
+      masks_d.wr_wr[entry] = ready_by(sets_d.wr_wr[entry]);
+      masks_d.wr_ap[entry] = ready_by(sets_d.wr_ap[entry]);
+      masks_d.wr_ccds[entry] = ready_by(sets_d.wr_ccds[entry]);
+      masks_d.wr_ccdl[entry] = ready_by(sets_d.wr_ccdl[entry]);
+      masks_d.wr_wtrs[entry] = ready_by(sets_d.wr_wtrs[entry]);
+      masks_d.wr_wtrl[entry] = ready_by(sets_d.wr_wtrl[entry]);
+      masks_d.ref_rfcpb[entry] = ready_by(sets_d.ref_rfcpb[entry]);
+      masks_d.ref_rrd[entry] = ready_by(sets_d.ref_rrd[entry]);
+      masks_d.ref_rrefd[entry] = ready_by(sets_d.ref_rrefd[entry]);
+      masks_d.ref_rfcab[entry] = ready_by(sets_d.ref_rfcab[entry]);
+      masks_d.mrs_mrd[entry] = ready_by(sets_d.mrs_mrd[entry]);
+      masks_d.mrs_mod[entry] = ready_by(sets_d.mrs_mod[entry]);
+      masks_d.exit_xp[entry] = ready_by(sets_d.exit_xp[entry]);
+      masks_d.exit_xs[entry] = ready_by(sets_d.exit_xs[entry]);
+    end
+    for (int half = 0; half < HALF_ENTRIES; half++) begin
+      masks_d.pre_rp[half] = ready_by(sets_d.pre_rp[half]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sets_q <= '0;
+      masks_q <= '0;
       pair_fit_q <= '0;
       bg_sel_q <= '0;
       valid_q <= 1'b0;
     end else begin
       valid_q <= 1'b1;
       sets_q <= sets_d;
+      masks_q <= masks_d;
       pair_fit_q <= pair_fit_d;
       bg_sel_q <= cfg_timing.bg_sel;
     end
   end
 
   assign table_sets = sets_q;
+  assign table_masks = masks_q;
   assign table_pair_fit = pair_fit_q;
   assign table_bg_sel = bg_sel_q;
   assign table_valid = valid_q;

@@ -58,25 +58,41 @@ module chw_row_place
     return '0;
   endfunction
 
+  // The follower's half is found for every half the leader could take, and
+  // the leader's first legal half selects one, so the two searches run side
+  // by side instead of one after the other.
   logic  [1:0][1:0] case_grant;
   half_t [1:0][1:0] case_half;
 
   always_comb begin
     for (int lead = 0; lead < 2; lead++) begin
       int follow;
-      half_t lead_half;
-      half_mask_t follow_legal;
+      half_mask_t lead_first;
+      logic [HALVES_PER_CYCLE-1:0] follow_any;
+      half_t [HALVES_PER_CYCLE-1:0] follow_half;
       follow = 1 - lead;
-      lead_half = first_half(pack_place_legal[lead]);
-      case_grant[lead][lead] = |pack_place_legal[lead];
-      case_half[lead][lead] = lead_half;
-      follow_legal = pack_place_legal[follow];
-      if (case_grant[lead][lead]) begin
-        follow_legal &=
-            companion_mask(pack_place_cmd[lead], int'(lead_half), pack_place_cmd[follow]);
+      lead_first = '0;
+      for (int half = HALVES_PER_CYCLE - 1; half >= 0; half--) begin
+        if (pack_place_legal[lead][half]) lead_first = half_mask_t'(1) << half;
       end
-      case_grant[lead][follow] = |follow_legal;
-      case_half[lead][follow]  = first_half(follow_legal);
+      for (int half = 0; half < HALVES_PER_CYCLE; half++) begin
+        half_mask_t follow_legal;
+        follow_legal = pack_place_legal[follow] &
+            companion_mask(pack_place_cmd[lead], half, pack_place_cmd[follow]);
+        follow_any[half] = |follow_legal;
+        follow_half[half] = first_half(follow_legal);
+      end
+
+      case_grant[lead][lead] = |pack_place_legal[lead];
+      case_half[lead][lead] = first_half(pack_place_legal[lead]);
+      case_grant[lead][follow] = |pack_place_legal[follow];
+      case_half[lead][follow] = first_half(pack_place_legal[follow]);
+      for (int half = 0; half < HALVES_PER_CYCLE; half++) begin
+        if (lead_first[half]) begin
+          case_grant[lead][follow] = follow_any[half];
+          case_half[lead][follow]  = follow_half[half];
+        end
+      end
     end
   end
 

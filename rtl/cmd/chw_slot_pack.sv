@@ -1,8 +1,8 @@
 // Command arbitration, slot packing and encoding of one channel
 //
 // In the grant stage each PC picks one row candidate by source priority from
-// those its bank timer and the channel timers allow, and the two PCs' row
-// commands are placed into the six half-slots. Column candidates go into the
+// those that the registered masks of its bank timer and the channel timers
+// allow, and the two PCs' row commands are placed into the six half-slots. Column candidates go into the
 // column slots the PC owns in this cycle (even CK for PC0, odd CK for PC1).
 // MRS and power commands take a cycle of their own. Grants are registered
 // into the broadcast in the next cycle and encoded onto the pins after that.
@@ -48,6 +48,7 @@ module chw_slot_pack
 
   // Timer table
   timer_sets_t table_sets;
+  timer_masks_t table_masks;
   pair_fit_t table_pair_fit;
   logic [1:0][1:0] table_bg_sel;
   logic table_valid;
@@ -57,6 +58,7 @@ module chw_slot_pack
       .rst_n         (rst_n),
       .cfg_timing    (cfg_timing),
       .table_sets    (table_sets),
+      .table_masks   (table_masks),
       .table_pair_fit(table_pair_fit),
       .table_bg_sel  (table_bg_sel),
       .table_valid   (table_valid)
@@ -79,6 +81,7 @@ module chw_slot_pack
       .clk                   (clk),
       .rst_n                 (rst_n),
       .table_sets            (table_sets),
+      .table_masks           (table_masks),
       .pack_chan_row_grant   (grant_row),
       .pack_chan_col_grant   (grant_col),
       .chan_pack_rrefd_ready (rrefd_ready),
@@ -167,7 +170,7 @@ module chw_slot_pack
   slot_mask_t timer_col_legal[2][COL_SOURCES];
   logic [MAX_BANKS-1:0] bank_open[2];
   logic [1:0] all_idle;
-  ready_mask_t idle_ready[2];
+  half_mask_t idle_ready[2];
   ready_mask_t rfc_ready[2];
   logic [1:0] refresh_busy;
 
@@ -185,6 +188,7 @@ module chw_slot_pack
         .clk                    (clk),
         .rst_n                  (rst_n),
         .table_sets             (table_sets),
+        .table_masks            (table_masks),
         .table_bg_sel           (table_bg_sel),
         .pack_timer_row_query   (row_query[pc]),
         .timer_pack_row_legal   (timer_row_legal[pc]),
@@ -472,9 +476,10 @@ module chw_slot_pack
 
   assign pack_chan_busy = chan_busy || (|refresh_busy);
 
-  // tRFC of an all-bank REF or RFM still running, for the start of a deskew window
-  assign pack_train_rfc_busy[0] = (rfc_ready[0] != '1);
-  assign pack_train_rfc_busy[1] = (rfc_ready[1] != '1);
+  // tRFC of an all-bank REF or RFM still running, for the start of a deskew
+  // window. A mask bit set at half 0 is set at every later half.
+  assign pack_train_rfc_busy[0] = !rfc_ready[0][0];
+  assign pack_train_rfc_busy[1] = !rfc_ready[1][0];
 
   // Encode
   chw_cmd_encode u_encode (

@@ -3,39 +3,74 @@ module chw_bank_timer_checker
   import chw_pkg::*;
   import chw_cmd_pkg::*;
 #(
-    parameter  int SID_BITS  = 2,
-    localparam int NUM_BANKS = BANKS_PER_SID << SID_BITS
+    parameter  int SID_BITS    = 2,
+    localparam int NUM_BANKS   = BANKS_PER_SID << SID_BITS,
+    localparam int SIDS        = 1 << SID_BITS,
+    localparam int SID_ENTRIES = (SID_BITS > 0) ? SIDS : 2
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input row_grant_t                        pack_timer_row_grant,
-    input col_place_t   [          1:0]      pack_timer_col_grant,
-    input logic         [NUM_BANKS-1:0]      open_q,
-    input logic         [NUM_BANKS-1:0]      auto_pre_q,
-    input bank_timers_t [NUM_BANKS-1:0]      bank_q,
-    input half_count_t                       rrd_q,
-    input half_count_t  [ FAW_ACTS-1:0]      faw_q,
-    input half_count_t                       rfc_q,
-    input half_count_t                       pc_rd_q,
-    input half_count_t                       pc_wr_q,
-    input timer_ready_t                      ready_q,
-    input logic         [NUM_BANKS-1:0]      bank_act_hit,
-    input logic         [NUM_BANKS-1:0]      bank_reopen_hit,
-    input logic         [NUM_BANKS-1:0][1:0] bank_col_hit,
-    input logic         [NUM_BANKS-1:0][1:0] bank_close_hit,
-    input logic                              row_act,
-    input logic                              row_pb_refresh,
-    input logic                              row_ab_refresh
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input row_grant_t                                         pack_timer_row_grant,
+    input col_place_t    [            1:0]                    pack_timer_col_grant,
+    input logic          [  NUM_BANKS-1:0]                    open_q,
+    input logic          [  NUM_BANKS-1:0]                    auto_pre_q,
+    input bank_timers_t  [  NUM_BANKS-1:0]                    bank_q,
+    input bank_written_t [  NUM_BANKS-1:0]                    written_q,
+    input half_count_t   [BANK_GROUPS-1:0]                    group_rd_q,
+    input half_count_t   [BANK_GROUPS-1:0]                    group_wr_q,
+    input half_count_t   [       SIDS-1:0]                    sid_rd_q,
+    input half_count_t                                        round_q,
+    input logic          [SID_ENTRIES-1:0][BANKS_PER_SID-1:0] round_done_q,
+    input bank_masks_t   [  NUM_BANKS-1:0]                    bank_mask_q,
+    input pc_masks_t                                          pc_mask_q,
+    input slot_mask_t    [BANK_GROUPS-1:0]                    group_rd_mask_q,
+    input slot_mask_t    [BANK_GROUPS-1:0]                    group_wr_mask_q,
+    input slot_mask_t    [       SIDS-1:0]                    sid_rd_mask_q,
+    input half_count_t                                        rrd_q,
+    input half_count_t   [   FAW_ACTS-1:0]                    faw_q,
+    input half_count_t                                        rfc_q,
+    input half_count_t                                        pc_rd_q,
+    input half_count_t                                        pc_wr_q,
+    input timer_ready_t                                       ready_q,
+    input logic          [  NUM_BANKS-1:0]                    bank_act_hit,
+    input logic          [  NUM_BANKS-1:0]                    bank_reopen_hit,
+    input logic          [  NUM_BANKS-1:0][              1:0] bank_col_hit,
+    input logic          [  NUM_BANKS-1:0][              1:0] bank_close_hit,
+    input logic                                               row_act,
+    input logic                                               row_pb_refresh,
+    input logic                                               row_ab_refresh
 );
+
+  // The reopen and precharge timers are the larger of the timer and the
+  // value written in the previous cycle
+  function automatic half_count_t larger(half_count_t a, half_count_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  half_count_t [NUM_BANKS-1:0] reopen_at;
+  half_count_t [NUM_BANKS-1:0] pre_at;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reopen_at[b] = larger(bank_q[b].act, written_q[b].act);
+      pre_at[b] = larger(bank_q[b].pre, written_q[b].pre);
+    end
+  end
 
   function automatic logic all_banks_precharge_by(int half);
     logic ready;
     ready = 1'b1;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (int'(bank_q[b].pre) > half) ready = 1'b0;
+      if (int'(pre_at[b]) > half) ready = 1'b0;
     end
     return ready;
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic half_mask_t act_halves(ready_mask_t mask);
+    return mask[HALVES_PER_CYCLE+1:2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   row_grant_t row;
   int row_bank;
@@ -49,14 +84,14 @@ module chw_bank_timer_checker
   a_act_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       row.valid && row.req.cmd == ROW_ACT |->
-      !open_q[row_bank] && row.half[0] == 1'b0 && int'(bank_q[row_bank].act) <= act_t &&
+      !open_q[row_bank] && row.half[0] == 1'b0 && int'(reopen_at[row_bank]) <= act_t &&
       (!auto_pre_q[row_bank] || int'(bank_q[row_bank].ap_close) <= act_t) &&
       int'(rrd_q) <= act_t && int'(faw_q[FAW_ACTS-1]) <= act_t && int'(rfc_q) <= act_t)
   else $error("ACT granted against its bank timers");
 
   a_prepb_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row.valid && row.req.cmd == ROW_PREPB |-> int'(bank_q[row_bank].pre) <= int'(row.half))
+      row.valid && row.req.cmd == ROW_PREPB |-> int'(pre_at[row_bank]) <= int'(row.half))
   else $error("PREpb granted inside tRAS, tRTP or tWR");
 
   a_preab_legal :
@@ -132,13 +167,13 @@ module chw_bank_timer_checker
 
     a_pre_ready_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ready_q.pre[b] && !pre_touch |=> int'(bank_q[b].pre) <= HALVES_PER_CYCLE - 1)
+        ready_q.pre[b] && !pre_touch |=> int'(pre_at[b]) <= HALVES_PER_CYCLE - 1)
     else $error("PRE reported ready but not legal in the next cycle");
 
     a_act_ready_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
         ready_q.act[b] && !state_touch ##1 !state_touch |=>
-        int'(bank_q[b].act) <= HALVES_PER_CYCLE &&
+        int'(reopen_at[b]) <= HALVES_PER_CYCLE &&
         (!auto_pre_q[b] || int'(bank_q[b].ap_close) <= HALVES_PER_CYCLE))
     else $error("ACT reported ready but not legal two cycles later");
 
@@ -167,6 +202,70 @@ module chw_bank_timer_checker
       ready_q.pc_act_next && row_act |=> int'(faw_q[FAW_ACTS-1]) <= HALVES_PER_CYCLE)
   else $error("second ACT reported ready but tFAW not met in the next cycle");
 
+  // Registered masks equal a direct compare of the timers they stand for
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_mask
+    ready_mask_t avail;
+    bank_masks_t expect_mask;
+    assign avail = ready_by(reopen_at[b]) & (auto_pre_q[b] ? ready_by(bank_q[b].ap_close) : '1);
+    assign expect_mask = '{
+            act: open_q[b] ? '0 : (RISING_HALVES & act_halves(avail)),
+            pre: start_halves(ready_by(pre_at[b])),
+            idle: start_halves(avail),
+            rd: open_q[b] ? start_slots(ready_by(bank_q[b].rd)) : '0,
+            wr: open_q[b] ? start_slots(ready_by(bank_q[b].wr)) : '0
+        };
+
+    a_bank_mask :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_mask_q[b] == expect_mask)
+    else $error("bank %0d masks differ from its timers", b);
+  end
+
+  ready_mask_t rrd_by;
+  ready_mask_t rfc_by;
+  ready_mask_t round_by;
+  pc_masks_t   expect_pc_mask;
+
+  assign rrd_by = ready_by(rrd_q);
+  assign rfc_by = ready_by(rfc_q);
+  assign round_by = ready_by(round_q);
+  assign expect_pc_mask = '{
+          act: act_halves(rrd_by & ready_by(faw_q[FAW_ACTS-1]) & rfc_by),
+          pb: start_halves(rrd_by & rfc_by & round_by),
+          rfc: rfc_by,
+          round: start_halves(round_by),
+          rd: start_slots(ready_by(pc_rd_q)),
+          wr: start_slots(ready_by(pc_wr_q))
+      };
+
+  a_pc_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) pc_mask_q == expect_pc_mask)
+  else $error("PC masks differ from the PC timers");
+
+  for (genvar g = 0; g < BANK_GROUPS; g++) begin : g_group_mask
+    a_group_mask :
+    assert property (@(posedge clk) disable iff (!rst_n) group_rd_mask_q[g] == start_slots(
+        ready_by(group_rd_q[g])
+    ) && group_wr_mask_q[g] == start_slots(
+        ready_by(group_wr_q[g])
+    ))
+    else $error("bank group %0d masks differ from its timers", g);
+  end
+
+  for (genvar sid = 0; sid < SIDS; sid++) begin : g_sid_mask
+    a_sid_mask :
+    assert property (@(posedge clk) disable iff (!rst_n) sid_rd_mask_q[sid] == start_slots(
+        ready_by(sid_rd_q[sid])
+    ))
+    else $error("SID %0d read mask differs from its timer", sid);
+  end
+
+  // A REFpb goes only to a bank not yet refreshed in its round
+  a_refpb_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row.valid && row.req.cmd == ROW_REFPB |->
+      !round_done_q[row_bank/BANKS_PER_SID][row_bank%BANKS_PER_SID])
+  else $error("REFpb to a bank already refreshed in this round");
+
   // tFAW entries age in order
   for (genvar i = 1; i < FAW_ACTS; i++) begin : g_faw
     a_faw_order :
@@ -186,6 +285,17 @@ bind chw_bank_timer chw_bank_timer_checker #(
     .open_q              (open_q),
     .auto_pre_q          (auto_pre_q),
     .bank_q              (bank_q),
+    .written_q           (written_q),
+    .group_rd_q          (group_rd_q),
+    .group_wr_q          (group_wr_q),
+    .sid_rd_q            (sid_rd_q),
+    .round_q             (round_q),
+    .round_done_q        (round_done_q),
+    .bank_mask_q         (bank_mask_q),
+    .pc_mask_q           (pc_mask_q),
+    .group_rd_mask_q     (group_rd_mask_q),
+    .group_wr_mask_q     (group_wr_mask_q),
+    .sid_rd_mask_q       (sid_rd_mask_q),
     .rrd_q               (rrd_q),
     .faw_q               (faw_q),
     .rfc_q               (rfc_q),

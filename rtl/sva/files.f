@@ -11,6 +11,7 @@ chw_axi_wr_checker.sv
 chw_axi_wbuf_checker.sv
 chw_bank_timer_checker.sv
 chw_slot_pack_checker.sv
+chw_chan_timer_checker.sv
 chw_dp_queue_checker.sv
 chw_wdp_checker.sv
 chw_rdp_checker.sv
