@@ -39,7 +39,7 @@ $(BUILD)/csr/regs_small.txt: $(CSR_TABLE)
 
 # Ordering models, outside CI
 MODEL_DIR := $(BUILD)/model
-MODELS := ordering_messages ordering_pipeline
+MODELS := ordering_messages ordering_pipeline grant_pipeline
 
 .PHONY: model mutants
 
