@@ -247,8 +247,6 @@ module chw_slot_pack
   // Source priority
   // An urgent refresh holds back every other row source of its PC.
   logic [1:0][ROW_SOURCES-1:0] row_select;
-  row_cmd_e [1:0] select_cmd;
-  half_mask_t [1:0] select_legal;
   row_req_t [1:0] select_req;
 
   always_comb begin
@@ -265,15 +263,12 @@ module chw_slot_pack
       end else begin
         row_select[pc][SRC_TXQ] = 1'b1;
       end
-      select_req[pc]   = '0;
-      select_legal[pc] = '0;
+      select_req[pc] = '0;
       for (int src = 0; src < ROW_SOURCES; src++) begin
         if (row_select[pc][src]) begin
-          select_req[pc]   = row_req[pc][src];
-          select_legal[pc] = row_legal[pc][src];
+          select_req[pc] = row_req[pc][src];
         end
       end
-      select_cmd[pc] = select_req[pc].cmd;
     end
   end
 
@@ -289,9 +284,18 @@ module chw_slot_pack
     if (urgent[1] && !urgent[0]) row_priority = 1'b1;
   end
 
+  row_cmd_e [1:0][ROW_SOURCES-1:0] row_cmd;
+
+  always_comb begin
+    for (int pc = 0; pc < 2; pc++) begin
+      for (int src = 0; src < ROW_SOURCES; src++) row_cmd[pc][src] = row_req[pc][src].cmd;
+    end
+  end
+
   chw_row_place u_row_place (
-      .pack_place_cmd     (select_cmd),
-      .pack_place_legal   (select_legal),
+      .pack_place_cmd     (row_cmd),
+      .pack_place_legal   (row_legal),
+      .pack_place_select  (row_select),
       .pack_place_priority(row_priority),
       .place_pack_grant   (place_row_grant),
       .place_pack_half    (place_row_half)
