@@ -443,6 +443,21 @@ that stays.
      - candidate, exit flag and PREab candidate
      - the next power state
 
+Checks
+~~~~~~
+
+The bank timer's checker asserts every registered mask against a direct compare
+of the timers it stands for, with the reopen and precharge timers taken as the
+larger of the timer and its written register, and the channel timer's checker
+does the same for the channel masks. The Murphi model ``grant_pipeline`` runs
+one PC with two banks and two timing sets through the grant stage cycle by
+cycle (ACT, PRE, RD and RD with auto-precharge, tRRD), with the next masks made
+by select as in the bank timer. It checks every grant and every mask against a
+direct compare of the timers, and ``make model`` finds no error in 146 states.
+With the written register left out of the reopen mask, or the precharge timer
+not folding its written value, it fails the mask invariant, and with an ACT
+allowed one half early it fails the grant invariant.
+
 Combinational crossings
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -465,9 +480,9 @@ clock uncertainty, and are counted from the clock edge.
      - ``chw_channel`` glue between ``chw_txq``, ``chw_train``, ``chw_pwr``
        and ``chw_slot_pack``
      - 80 ps (one select), taken from the slot packer's 1300 ps
-   * - ``pack_chan_busy``
-     - ``chw_slot_pack`` to ``chw_recfg``
-     - 200 ps (an OR of timer registers)
+   * - ``pack_chan_busy``, ``pack_train_rfc_busy``
+     - ``chw_slot_pack`` to ``chw_recfg`` and ``chw_train``
+     - 200 ps (an OR of timer registers, an inverted mask bit)
 
 Bank timing
 -----------
