@@ -318,9 +318,10 @@ The G path in a cycle runs as follows:
 The only compares left in G are equalities between fields of two registered
 candidates: the bank group and SID of two bursts placed in one cycle, and the
 bank of a PRE against the column candidates of its PC. They run beside the bank
-select in step 1. Row placement tries every half the leading PC can take and
-selects the follower's half by the leader's, so no priority encoder waits for
-another.
+select in step 1. Row placement works on every row source of both PCs and on
+every half the leading PC can take, and the source priority and the leader's
+half select the result, so no priority encoder waits for another or for the
+priority.
 
 Masks
 ~~~~~
