@@ -11,8 +11,8 @@ rows: depth 10
 abc bmc3
 
 [script]
-bmc: read_slang -DFORMAL --top chw_slot_pack_formal -F files.f
-rows: read_slang -DFORMAL --top chw_slot_pack_formal -G COLUMNS=0 -F files.f
+bmc: read_slang -DFORMAL --unroll-limit=100000 --top chw_slot_pack_formal -F files.f
+rows: read_slang -DFORMAL --unroll-limit=100000 --top chw_slot_pack_formal -G COLUMNS=0 -F files.f
 prep -top chw_slot_pack_formal
 
 [files]
