@@ -39,7 +39,7 @@ $(BUILD)/csr/regs_small.txt: $(CSR_TABLE)
 
 # Ordering models, outside CI
 MODEL_DIR := $(BUILD)/model
-MODELS := ordering_messages ordering_pipeline
+MODELS := ordering_messages ordering_pipeline grant_pipeline
 
 .PHONY: model mutants
 
@@ -81,6 +81,7 @@ synth-units:
 	tools/synth.sh -G NUM_CHANNELS=4 chw_recfg $(BUILD)/synth/chw_recfg $(SYNTH_UNIT_LISTS) rtl/cfg/files_recfg.f
 	tools/synth.sh -G SID_BITS=2 chw_train $(BUILD)/synth/chw_train $(SYNTH_UNIT_LISTS) rtl/lib/files_rs.f rtl/dp/files.f rtl/train/files.f
 	tools/synth.sh -G QUEUE_DEPTH=64 -G SID_BITS=2 chw_txq $(BUILD)/synth/chw_txq $(SYNTH_UNIT_LISTS) rtl/lib/files_age.f rtl/txq/files.f
+	tools/synth.sh -G SID_BITS=2 chw_slot_pack $(BUILD)/synth/chw_slot_pack $(SYNTH_UNIT_LISTS) rtl/cmd/files.f
 
 # SymbiYosys proofs at small sizes
 FORMAL_JOBS ?= 4
