@@ -14,6 +14,7 @@
 ../../../rtl/sva/chw_wdp_checker.sv
 ../../../rtl/sva/chw_rdp_checker.sv
 ../../../rtl/sva/chw_bank_timer_checker.sv
+../../../rtl/sva/chw_chan_timer_checker.sv
 ../../../rtl/sva/chw_slot_pack_checker.sv
 ../../../rtl/sva/chw_refresh_checker.sv
 ../../../rtl/sva/chw_recfg_checker.sv
