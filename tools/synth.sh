@@ -4,6 +4,8 @@
 # Usage: tools/synth.sh [-G NAME=VALUE]... TOP OUTDIR FILELIST...
 # SYNTH_GOAL=speed builds for the shortest period instead of the clock of the
 # constraints, which shows how much room the real critical paths have.
+# SYNTH_STAGES=DIR keeps the stage files that the equivalence check takes as
+# hints.
 set -euo pipefail
 
 params=()
@@ -22,6 +24,7 @@ platform=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts folder}/plat
 nldm=$platform/lib/NLDM
 threads=${SYNTH_THREADS:-$(nproc)}
 goal=${SYNTH_GOAL:-balanced}
+stages=${SYNTH_STAGES:-}
 
 die() {
   echo "synth $top: $*" >&2
@@ -74,6 +77,10 @@ done
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+if [ -n "$stages" ]; then
+  mkdir -p "$stages"
+  stages=$(cd "$stages" && pwd)
+fi
 rm -f "$out"/*.rpt "$out/$top.v" "$out/summary.txt" "$out/run.json"
 script=$out/synth.tcl
 log=$out/synth.log
@@ -88,7 +95,7 @@ set_thread_count $threads
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {${libs[*]}}
 read_rtl -top $top -define CHW_RAM_MACROS$parameter_words {${sources[*]}}
 read_sdc $sdc
-synthesize -goal $goal
+synthesize -goal $goal${stages:+ -stages $stages}
 
 report_results > $out/results.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
