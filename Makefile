@@ -93,3 +93,56 @@ COVERAGE_JOBS ?= $(SIM_JOBS)
 .PHONY: coverage
 coverage: header-table
 	scripts/coverage.sh $(BUILD)/coverage $(COVERAGE_JOBS) "$(TESTS)"
+
+# Layout of the units of the small build, each at the small build's
+# parameters, with the equivalence check of its routed netlist; then the
+# gate-level tests of the whole small build. Outside CI.
+PNR_UNITS ?= chw_refresh chw_recfg chw_csr chw_pwr chw_wdp chw_rdp chw_slot_pack chw_train chw_txq chw_axi_port
+SMALL_BUILD := 1,0,32
+
+pnr_lists_chw_refresh := rtl/refresh/files.f
+pnr_lists_chw_recfg := rtl/cfg/files_recfg.f
+pnr_lists_chw_csr := rtl/cfg/files_csr.f
+pnr_lists_chw_pwr := rtl/pwr/files.f
+pnr_lists_chw_wdp := rtl/lib/files_rs.f rtl/dp/files.f
+pnr_lists_chw_rdp := rtl/lib/files_rs.f rtl/dp/files.f
+pnr_lists_chw_slot_pack := rtl/cmd/files.f
+pnr_lists_chw_train := rtl/lib/files_rs.f rtl/dp/files.f rtl/train/files.f
+pnr_lists_chw_txq := rtl/lib/files_age.f rtl/txq/files.f
+pnr_lists_chw_axi_port := rtl/axi/files.f
+
+pnr_params_chw_refresh := -G SID_BITS=0
+pnr_params_chw_recfg := -G NUM_CHANNELS=1
+pnr_params_chw_csr := $(call synth_params,$(SMALL_BUILD))
+pnr_params_chw_rdp := -G SID_BITS=0
+pnr_params_chw_slot_pack := -G SID_BITS=0
+pnr_params_chw_train := -G SID_BITS=0
+pnr_params_chw_txq := -G QUEUE_DEPTH=32 -G SID_BITS=0
+pnr_params_chw_axi_port := -G QUEUE_DEPTH=32 -G SID_BITS=0
+
+pnr_unit_args = $(pnr_params_$(1)) $(1) $(BUILD)/pnr/$(1) $(SYNTH_UNIT_LISTS) $(pnr_lists_$(1))
+
+.PHONY: pnr pnr-units gatelevel
+
+pnr: pnr-units gatelevel
+
+pnr-units:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	scripts/layout_report.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+pnr-%:
+	tools/pnr.sh $(call pnr_unit_args,$*)
+	tools/equiv.sh $(call pnr_unit_args,$*)
+
+equiv-%:
+	tools/equiv.sh $(call pnr_unit_args,$*)
+
+# One top-level test of the synthesized small build, and its reset from X
+GATELEVEL_TEST ?= init
+
+gatelevel: header-table
+	tools/gatelevel.sh $(call synth_params,$(SMALL_BUILD)) $(BUILD)/gatelevel $(GATELEVEL_TEST)

@@ -70,6 +70,9 @@ longint row_granted[2];
 longint read_queue_sum[2];
 longint window_sum[2];
 
+// The netlist of a gate-level run has none of these signals, so the probe
+// is left out there and its figures stay zero.
+`ifndef CHW_GATE_LEVEL
 for (genvar pc = 0; pc < 2; pc++) begin : g_row_monitor
   always @(posedge clk) begin
     if (row_monitor_on) begin
@@ -81,6 +84,7 @@ for (genvar pc = 0; pc < 2; pc++) begin : g_row_monitor
     end
   end
 end
+`endif
 
 // Row candidate and occupancy figures of channel 0's queues
 function automatic void row_candidate_report();

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Sign-off table of each layout run folder."""
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    figures = {}
+    patterns = [
+        (re.compile(r"^cells (\d+)$"), lambda m: {"cells": int(m[1])}),
+        (re.compile(r"^area_um2 ([\d.]+)$"), lambda m: {"area": float(m[1])}),
+        (re.compile(r"^utilization_pct ([\d.]+)$"), lambda m: {"utilization": float(m[1])}),
+        (re.compile(r"^unrouted_nets (\d+)$"), lambda m: {"unrouted": int(m[1])}),
+        (
+            re.compile(r"^corner (\w+) (setup|hold) worst_ps (-?[\d.]+) total_ps (-?[\d.]+)$"),
+            lambda m: {(m[1], m[2]): (float(m[3]), float(m[4]))},
+        ),
+    ]
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        for pattern, take in patterns:
+            match = pattern.match(line.strip())
+            if match:
+                figures.update(take(match))
+                break
+        else:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    needed = ["cells", "area", "utilization", "unrouted"]
+    needed += [(corner, check) for corner in CORNERS for check in CHECKS]
+    missing = [str(key) for key in needed if key not in figures]
+    if missing:
+        raise ReportError(f"{path} lacks {', '.join(missing)}")
+    return figures
+
+
+def read_route_violations(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    try:
+        metrics = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"{path} has no {key}")
+    return int(metrics[key])
+
+
+def report(run):
+    name = run.name
+    base = Path("asap7") / name / "base"
+    figures = read_signoff(run / "flow" / "reports" / base / "6_signoff.rpt")
+    violations = read_route_violations(run / "flow" / "logs" / base / "5_2_route.json")
+
+    rows = [
+        ("cells", f"{figures['cells']}"),
+        ("area (um2)", f"{figures['area']:.1f}"),
+        ("utilization", f"{figures['utilization']:.1f}%"),
+    ]
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst, total = figures[(corner, check)]
+            rows.append((f"{corner} {check} worst / total (ps)", f"{worst:.1f} / {total:.1f}"))
+    rows.append(("router DRC violations", f"{violations}"))
+    rows.append(("unrouted nets", f"{figures['unrouted']}"))
+
+    faults = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            if figures[(corner, check)][0] < 0:
+                faults.append(f"{check} at {corner}")
+    if violations:
+        faults.append("router DRC violations")
+    if figures["unrouted"]:
+        faults.append("unrouted nets")
+
+    width = max(len(label) for label, _ in rows)
+    print(f"{name}")
+    for label, value in rows:
+        print(f"  {label:<{width}}  {value}")
+    print(f"  {'result':<{width}}  {'met' if not faults else 'missed: ' + ', '.join(faults)}")
+    print()
+    return not faults
+
+
+def main(arguments):
+    if not arguments:
+        print("usage: layout_report.py RUN_FOLDER...", file=sys.stderr)
+        return 2
+    met = True
+    for argument in arguments:
+        try:
+            met &= report(Path(argument))
+        except ReportError as error:
+            print(f"{Path(argument).name}: FAILED, {error}", file=sys.stderr)
+            met = False
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
