@@ -142,7 +142,7 @@ equiv-%:
 	tools/equiv.sh $(call pnr_unit_args,$*)
 
 # One top-level test of the synthesized small build, and its reset from X
-GATELEVEL_TEST ?= init
+GATELEVEL_TEST ?= random
 
 gatelevel: header-table
 	tools/gatelevel.sh $(call synth_params,$(SMALL_BUILD)) $(BUILD)/gatelevel $(GATELEVEL_TEST)
