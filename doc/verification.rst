@@ -317,6 +317,177 @@ statements for them, ``make coverage`` counts them, because it builds with
      - ``top_mrs_saturated_*``
      - no
 
+Implementation
+--------------
+
+``make pnr`` takes the design from synthesis through layout, proves each
+routed netlist equal to its RTL and runs the synthesized top at gate level.
+It runs outside CI. The programs behind each step are listed in
+``tools/README.rst``.
+
+Layout
+~~~~~~
+
+Both builds are far too large to lay out whole on this machine. Synthesis
+gives 448,549 cells for the small build and about 3.5 million for the large
+one, against about 40,000 that the router takes in reasonable time. We lay
+out the units of the small build one at a time instead, each with the
+parameters that the small build gives it (one channel, no SID bits, 32-entry
+queues). Every unit is synthesized at the slow corner, placed and routed with
+the ASAP7 RVT cells and the fakeregfile macros, and timed at the slow (WC)
+and fast (BC) corners at 2083 ps. All units share ``syn/layout/config.mk``
+and ``syn/chw_hbmc.sdc``, whose ports have separate minimum and maximum
+delays. ``make pnr-UNIT`` runs one unit and ``make pnr-units`` all of
+``PNR_UNITS``.
+
+A unit passes when every net is routed, the router reports no DRC
+violation, and no setup or hold slack is negative at either corner.
+``scripts/layout_report.py`` prints these figures as one table per run from
+the flow's reports and a report of our own (``syn/layout/corner_report.tcl``,
+written at the end of the flow). A missing report, a missing figure or a line
+that it cannot read fails the table, and so does any unmet check.
+
+The constraints put the 60 ps clock uncertainty on hold as well as setup.
+At the fast corner most short register-to-register paths then need one or
+two hold buffers, more than the flow's own repair adds, so
+``syn/layout/hold_repair.tcl`` runs a second hold repair after the clock
+tree with a higher buffer limit. The first layout of ``chw_recfg`` without it
+missed hold by 19.4 ps at BC. Note that the fast library has one timing
+group of the XOR and XNOR cells that the slow library lacks, and the timer
+passes over it at BC.
+
+Equivalence
+~~~~~~~~~~~
+
+Each routed netlist is proved equal to a reference written from the unit's
+RTL with the same parameters. Registers may be merged or moved, and every
+power-up state of the netlist must act as some power-up state of the RTL.
+Where the reference holds an x, the netlist may hold any value. Two units
+have one: ``chw_refresh`` from the FIFO read that can pass its end (see the
+README's known issues), and ``chw_train`` from a selection that has no value
+for the case where none of its conditions holds. A proof that ends with no
+answer within its 30-minute budget fails.
+
+Gate level
+~~~~~~~~~~
+
+``make gatelevel`` synthesizes the whole small build and runs two tests on
+its netlist with the ASAP7 cell models and the fakeregfile models of
+``dv/models``, without delays. ``dv/gatelevel/chw_hbmc.sv`` stands in for the
+RTL top and slices the netlist's flat port vectors back into the RTL's
+arrays. The first test is a top-level test of ``tb_hbmc`` (``random`` by
+default, ``GATELEVEL_TEST``). The second, ``tb_xstart``, starts every
+register and memory bit at x, holds reset from time zero for 16 cycles with
+the inputs idle, and checks from the last reset cycle through 200 cycles
+after it that every control output is known: the AXI valids and readies,
+``pready``, ``irq``, ``phy_reset_n``, the whole PHY command, and the write
+valids, read enables and WDQS run bits of every PC. The queue probe of the
+performance tests reads signals inside the RTL, so it is left out under
+``CHW_GATE_LEVEL`` and its figures read zero there.
+
+Results
+~~~~~~~
+
+These runs used the RTL of revision ``f03c1fc``. Slacks are the worst, in
+picoseconds, and the total negative slack follows where there is any; all
+figures are from ``make pnr-UNIT``. The layout cell count includes the clock
+tree, taps, ties and the buffers of timing repair, most of them hold buffers.
+``chw_recfg`` met on its second layout, once the second hold repair had been
+added, and ``chw_train`` on its second, once that repair warned at its
+buffer limit instead of stopping the flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, synthesis and layout
+     - Area (um2), utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC, unrouted
+     - Equivalence
+   * - ``chw_refresh``
+     - 7,945, 10,251
+     - 1,212, 52%
+     - 58.3
+     - 69.0
+     - 673.3
+     - 9.2
+     - 0, 0
+     - pass, with the x free
+   * - ``chw_recfg``
+     - 2,013, 4,662
+     - 503, 73%
+     - 321.4
+     - 52.2
+     - 373.6
+     - 7.7
+     - 0, 0
+     - pass
+   * - ``chw_csr``
+     - 9,267, 18,141
+     - 2,176, 66%
+     - 208.9
+     - 86.3
+     - 747.0
+     - 8.4
+     - 0, 0
+     - pass
+   * - ``chw_pwr``
+     - 763, 1,360
+     - 148, 62%
+     - 512.1
+     - 49.4
+     - 881.6
+     - 7.7
+     - 0, 0
+     - pass
+   * - ``chw_train``
+     - 9,697, 22,458
+     - 2,490, 73%
+     - 65.5
+     - 78.3
+     - 255.3
+     - 4.9
+     - 0, 0
+     - pass, with the x free
+   * - ``chw_wdp``
+     - 35,374, 59,867
+     - 7,192, 62%
+     - 124.6
+     - 46.6
+     - 388.1
+     - 8.4
+     - 0, 0
+     - pass
+   * - ``chw_rdp``
+     - 37,291, 68,390
+     - 9,132, 62%
+     - 58.5
+     - 69.6
+     - 670.1
+     - 3.4
+     - 0, 0
+     - pass
+
+The gate-level tests of ``make gatelevel`` pass on the small build's
+netlist: ``random`` (12,202 cycles, 442,564 bytes compared, no channel model
+violation) and ``tb_xstart``. The test ``init`` passes there as well. To make
+sure that ``tb_xstart`` can fail, a copy of it that never asserts reset was
+run once, and it reported every control output unknown.
+
+Not run
+~~~~~~~
+
+No whole build has been laid out, and no unit at the large build's
+parameters. The units ``chw_slot_pack``, ``chw_axi_port`` and ``chw_txq``
+have not been laid out yet. The routed netlists have not been simulated, and
+no simulation used delays from the layout. The gate-level tests have not run
+on the large build. Design rule checks other than the router's own, and LVS,
+have not been run, because the flow has no sign-off rule deck for ASAP7.
+
 Not run yet
 -----------
 
