@@ -462,6 +462,15 @@ buffer limit instead of stopping the flow.
      - 8.4
      - 0, 0
      - pass
+   * - ``chw_slot_pack``
+     - 28,285, 41,744
+     - 5,091, 58%
+     - -456.8 / -136,377.7
+     - 76.7
+     - -9.6 / -61.0
+     - 1.7
+     - 0, 0
+     - pass
    * - ``chw_rdp``
      - 37,291, 68,390
      - 9,132, 62%
@@ -471,6 +480,16 @@ buffer limit instead of stopping the flow.
      - 3.4
      - 0, 0
      - pass
+
+``chw_slot_pack`` misses setup at both corners after two layouts, the first
+synthesized for the balanced goal (-462.8 ps at WC, -17.2 ps at BC) and the
+second for speed (``SYNTH_GOAL=speed``), whose figures are in the table. The
+worst paths run from the candidate inputs (``train_pack_row_cand``, for
+example) through the arbitration to the grant outputs (``pack_*_row_grant``)
+in the same cycle. With 800 ps of the constraints' budget before the unit and
+800 ps after it, such a path keeps 423 ps for its own logic and takes about
+880 ps. The next paths end at the bank state of ``chw_bank_timer``
+(``bank_q``) and miss by about 270 ps at WC. Both must be fixed in the RTL.
 
 The gate-level tests of ``make gatelevel`` pass on the small build's
 netlist: ``random`` (12,202 cycles, 442,564 bytes compared, no channel model
@@ -482,8 +501,8 @@ Not run
 ~~~~~~~
 
 No whole build has been laid out, and no unit at the large build's
-parameters. The units ``chw_slot_pack``, ``chw_axi_port`` and ``chw_txq``
-have not been laid out yet. The routed netlists have not been simulated, and
+parameters. The units ``chw_axi_port`` and ``chw_txq`` have not been laid
+out yet. The routed netlists have not been simulated, and
 no simulation used delays from the layout. The gate-level tests have not run
 on the large build. Design rule checks other than the router's own, and LVS,
 have not been run, because the flow has no sign-off rule deck for ASAP7.
