@@ -471,6 +471,15 @@ buffer limit instead of stopping the flow.
      - 1.7
      - 0, 0
      - pass
+   * - ``chw_axi_port``
+     - 60,460, 140,434
+     - 17,747, 70%
+     - -41.1 / -180.5
+     - 27.5
+     - 194.9
+     - 2.7
+     - 0, 0
+     - pass
    * - ``chw_rdp``
      - 37,291, 68,390
      - 9,132, 62%
@@ -491,24 +500,29 @@ in the same cycle. With 800 ps of the constraints' budget before the unit and
 880 ps. The next paths end at the bank state of ``chw_bank_timer``
 (``bank_q``) and miss by about 270 ps at WC. Both must be fixed in the RTL.
 
+``chw_axi_port`` misses setup at WC by 41.1 ps on its first layout, on five
+outputs toward the queue (``axi_txq_rd_line[7:4]`` and ``axi_txq_rd_valid``).
+The worst of them starts at the address map input (``cfg_map``) and runs
+through the XOR bank hash to the output in the same cycle, so it, too, has
+423 ps between the two port budgets.
+
 The gate-level tests of ``make gatelevel`` pass on the small build's
 netlist: ``random`` (12,202 cycles, 442,564 bytes compared, no channel model
 violation) and ``tb_xstart``. The test ``init`` passes there as well. To make
 sure that ``tb_xstart`` can fail, a copy of it that never asserts reset was
 run once, and it reported every control output unknown.
 
-Not run
-~~~~~~~
-
-No whole build has been laid out, and no unit at the large build's
-parameters. The units ``chw_axi_port`` and ``chw_txq`` have not been laid
-out yet. The routed netlists have not been simulated, and
-no simulation used delays from the layout. The gate-level tests have not run
-on the large build. Design rule checks other than the router's own, and LVS,
-have not been run, because the flow has no sign-off rule deck for ASAP7.
-
 Not run yet
 -----------
 
 The SVA forms of the proof properties do not run in simulation, and no
 cover point is counted, as described above.
+
+No whole build has been laid out, and no unit at the large build's
+parameters. ``chw_txq`` (84,892 cells after synthesis) has not been laid
+out. The layout of ``chw_axi_port``, with 60,460 cells, took about 20
+minutes on three threads, and ``chw_txq`` was left for a later run. The
+routed netlists have not been simulated, and no simulation used delays from
+the layout. The gate-level tests have not run on the large build. Design
+rule checks other than the router's own, and LVS, have not been run, because
+the flow has no sign-off rule deck for ASAP7.

@@ -117,8 +117,8 @@ measured it; the top-level tests print the figure in their log under
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
 | clock | 480 MHz (2083 ps) at the ASAP7 slow corner | missed by 97 ps (small build, 441k cells) and 363 ps (large build, 3.47M cells) by the synthesis estimate, before the last merges (see the known issues) | `make synth` |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 28 cycles from power-down, 152 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
-| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps; `chw_slot_pack` misses setup by 456.8 ps at WC and 9.6 ps at BC; `chw_axi_port` and `chw_txq` not laid out (see `doc/verification.rst`) | `make pnr-UNIT` |
-| routed netlists against the RTL | proved equal | all 8 proved | `make pnr-UNIT` |
+| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps; `chw_slot_pack` misses setup by 456.8 ps at WC and 9.6 ps at BC, `chw_axi_port` by 41.1 ps at WC; `chw_txq` not laid out (see `doc/verification.rst`) | `make pnr-UNIT` |
+| routed netlists against the RTL | proved equal | all 9 proved | `make pnr-UNIT` |
 | gate level, small build (448,549 cells) | one top-level test passes; reset from x leaves every control output known | `random` and the reset-from-x test pass | `make gatelevel` |
 | ordering models | no error | 11,553 and 170 states, no error | `make model` |
 | proofs at small sizes | refresh and slot-packing invariants | 13 tasks pass: 5 by induction, 8 bounded at depths 8 to 60 (`dv/formal/*/README.rst`) | `make formal` |
@@ -146,8 +146,11 @@ a test or a review.
   and 9.6 ps at the fast one, on paths from the candidate inputs to the
   grant outputs in one cycle and into the bank state of `chw_bank_timer`
   (about 270 ps); see `doc/verification.rst`.
+- `chw_axi_port` misses setup after layout by 41.1 ps at the slow corner,
+  from the address map inputs through the bank hash to the line outputs
+  toward the queue in one cycle.
 - Layout is run only unit by unit on the small build's parameters, never on
-  a whole build, and `chw_axi_port` and `chw_txq` have not been laid out. The constraints' 60 ps clock uncertainty also applies to
+  a whole build, and `chw_txq` has not been laid out. The constraints' 60 ps clock uncertainty also applies to
   hold, so at the fast corner hold repair nearly doubles the cells of some
   units (`chw_csr` grows from 9,267 cells to 18,141).
 - Deskew needs read and write DBI off: with either enabled a request fails at
