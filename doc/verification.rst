@@ -328,12 +328,13 @@ It runs outside CI. The programs behind each step are listed in
 Layout
 ~~~~~~
 
-Both builds are far too large to lay out whole on this machine. Synthesis
-gives 448,549 cells for the small build and about 3.5 million for the large
-one, against about 40,000 that the router takes in reasonable time. We lay
-out the units of the small build one at a time instead, each with the
-parameters that the small build gives it (one channel, no SID bits, 32-entry
-queues). Every unit is synthesized at the slow corner, placed and routed with
+Both builds are far past the 40,000 cells above which a block is laid out
+unit by unit or at reduced sizes. Synthesis gives 448,549 cells for the
+small build and about 3.5 million for the large one. We lay out the units of
+the small build one at a time, each with the parameters that the small
+build gives it (one channel, no SID bits, 32-entry queues), because that is
+both the smallest size the design is built at and the build that the
+gate-level tests run. Every unit is synthesized at the slow corner, placed and routed with
 the ASAP7 RVT cells and the fakeregfile macros, and timed at the slow (WC)
 and fast (BC) corners at 2083 ps. All units share ``syn/layout/config.mk``
 and ``syn/chw_hbmc.sdc``, whose ports have separate minimum and maximum
