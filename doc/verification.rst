@@ -501,11 +501,13 @@ in the same cycle. With 800 ps of the constraints' budget before the unit and
 880 ps. The next paths end at the bank state of ``chw_bank_timer``
 (``bank_q``) and miss by about 270 ps at WC. Both must be fixed in the RTL.
 
-``chw_axi_port`` misses setup at WC by 41.1 ps on its first layout, on five
+``chw_axi_port`` misses setup at WC by 41.1 ps after its first layout, on five
 outputs toward the queue (``axi_txq_rd_line[7:4]`` and ``axi_txq_rd_valid``).
 The worst of them starts at the address map input (``cfg_map``) and runs
 through the XOR bank hash to the output in the same cycle, so it, too, has
-423 ps between the two port budgets.
+423 ps between the two port budgets. A second layout, synthesized for speed,
+missed by 56.7 ps (-241.1 ps in total), so the table keeps the first. Both
+routed netlists are proved equal to the RTL.
 
 The gate-level tests of ``make gatelevel`` pass on the small build's
 netlist: ``random`` (12,202 cycles, 442,564 bytes compared, no channel model
