@@ -1,25 +1,7 @@
-// Independent decoder and rule checker of one channel's command pins
-//
-// The monitor decodes the row and column truth tables from phy_cmd, keeps
-// time in halves from the first frame after reset and checks every timing,
-// Table 32 pairing, ACT overlap, rising-edge rule, slot ownership and APAR.
-// It shares no code with the design beyond the frame and timing structs.
-module cmd_bus_monitor
-  import chw_pkg::*;
-#(
-    parameter int SID_BITS = 2
-) (
-    input logic     clk,
-    input logic     rst_n,
-    input phy_cmd_t phy_cmd,
-    input timing_t  timing
-);
-
-  localparam longint NEVER = -64'sd1000000;
-  localparam int BANKS = 16 << SID_BITS;
-  localparam logic [9:0] RNOP = 10'b0000001111;
-  // In power-down and self-refresh the idle row pins keep R3 low
-  localparam logic [9:0] POWER_HOLD = 10'b0000000111;
+// Verilator 5.052 faults on an enum constant named through an instance whose
+// parameters differ from the defaults, so the enum lives in a package and the
+// monitor gives its constants back as localparams.
+package cmd_monitor_pkg;
 
   typedef enum int {
     D_NONE,
@@ -38,6 +20,49 @@ module cmd_bus_monitor
     D_WR,
     D_MRS
   } kind_e;
+
+endpackage
+
+// Independent decoder and rule checker of one channel's command pins
+//
+// The monitor decodes the row and column truth tables from phy_cmd, keeps
+// time in halves from the first frame after reset and checks every timing,
+// Table 32 pairing, ACT overlap, rising-edge rule, slot ownership and APAR.
+// It shares no code with the design beyond the frame and timing structs.
+module cmd_bus_monitor
+  import chw_pkg::*;
+  import cmd_monitor_pkg::kind_e;
+#(
+    parameter int SID_BITS = 2
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input phy_cmd_t phy_cmd,
+    input timing_t  timing
+);
+
+  localparam longint NEVER = -64'sd1000000;
+  localparam int BANKS = 16 << SID_BITS;
+  localparam logic [9:0] RNOP = 10'b0000001111;
+  // In power-down and self-refresh the idle row pins keep R3 low
+  localparam logic [9:0] POWER_HOLD = 10'b0000000111;
+
+  // Command kinds, also named through the instance by the testbench
+  localparam kind_e D_NONE = cmd_monitor_pkg::D_NONE;
+  localparam kind_e D_ACT = cmd_monitor_pkg::D_ACT;
+  localparam kind_e D_PREPB = cmd_monitor_pkg::D_PREPB;
+  localparam kind_e D_PREAB = cmd_monitor_pkg::D_PREAB;
+  localparam kind_e D_REFPB = cmd_monitor_pkg::D_REFPB;
+  localparam kind_e D_REFAB = cmd_monitor_pkg::D_REFAB;
+  localparam kind_e D_RFMPB = cmd_monitor_pkg::D_RFMPB;
+  localparam kind_e D_RFMAB = cmd_monitor_pkg::D_RFMAB;
+  localparam kind_e D_PDE = cmd_monitor_pkg::D_PDE;
+  localparam kind_e D_SRE = cmd_monitor_pkg::D_SRE;
+  localparam kind_e D_PDX = cmd_monitor_pkg::D_PDX;
+  localparam kind_e D_SRX = cmd_monitor_pkg::D_SRX;
+  localparam kind_e D_RD = cmd_monitor_pkg::D_RD;
+  localparam kind_e D_WR = cmd_monitor_pkg::D_WR;
+  localparam kind_e D_MRS = cmd_monitor_pkg::D_MRS;
 
   // Decoded command, also compared against the grants by the testbench
   typedef struct {
@@ -397,8 +422,12 @@ module cmd_bus_monitor
       D_PREAB, D_REFAB, D_RFMAB: ok = !same_pc;
       default: ok = 0;
     endcase
-    name = $sformatf("%s+%s %s", rising_cmd.kind.name(), pre.kind.name(),
-                     same_pc ? string'("same PC") : string'("other PC"));
+    name = $sformatf(
+        "%s+%s %s",
+        rising_cmd.kind.name(),
+        pre.kind.name(),
+        same_pc ? string'("same PC") : string'("other PC")
+    );
     if (!pairings.exists(name)) pairings[name] = 0;
     pairings[name]++;
     need(ok, "Table 32", pre.half, name);
