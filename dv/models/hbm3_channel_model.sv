@@ -185,6 +185,57 @@ module hbm3_channel_model
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cover points
+
+  // An MRS counts as under traffic within 200 cycles of a column command
+  localparam longint TRAFFIC_HALVES = 200 * HALVES_PER_CYCLE;
+
+  longint cover_last_column = NEVER;
+  cmd_e cover_exit;
+  bit cover_exit_pending;
+
+  function automatic string wake_class(cmd_e cmd);
+    case (cmd)
+      CMD_MRS: return "mrs";
+      CMD_REFAB, CMD_REFPB, CMD_RFMAB, CMD_RFMPB: return "refresh";
+      CMD_PDE, CMD_SRE: return "entry";
+      default: return "traffic";
+    endcase
+  endfunction
+
+  function automatic void cover_command(cmd_e cmd, int pc, int mr_addr, longint half);
+    longint start = (cmd == CMD_ACT) ? half - 2 : half;
+    int slot = int'(start % HALVES_PER_CYCLE);
+
+    // The next command after PDX or SRX names the wake
+    if (cover_exit_pending && !(cmd inside {CMD_PDX, CMD_SRX})) begin
+      tb_cover_pkg::hit($sformatf("wake_%s_%s", cover_exit.name(), wake_class(cmd)));
+      cover_exit_pending = 1'b0;
+    end
+
+    case (cmd)
+      CMD_RD, CMD_RDA, CMD_WR, CMD_WRA: begin
+        tb_cover_pkg::hit($sformatf("column_slot%0d_pc%0d", slot / 2, pc));
+        cover_last_column = half;
+      end
+      CMD_MRS: begin
+        tb_cover_pkg::hit($sformatf("mrs_mr%0d", mr_addr));
+        if (half - cover_last_column <= TRAFFIC_HALVES)
+          tb_cover_pkg::hit($sformatf("mrs_mr%0d_under_traffic", mr_addr));
+      end
+      default: begin
+        tb_cover_pkg::hit($sformatf("row_half%0d", slot));
+        tb_cover_pkg::hit($sformatf("row_%s", cmd.name()));
+        if (cmd == CMD_ACT && slot == HALVES_PER_CYCLE - 2) tb_cover_pkg::hit("act_spill");
+        if (cmd inside {CMD_PDX, CMD_SRX}) begin
+          cover_exit = cmd;
+          cover_exit_pending = 1'b1;
+        end
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Command log
 
   function automatic void log_command(cmd_e cmd, int pc, int bank, int row, int col, int mr_addr,
@@ -198,6 +249,7 @@ module hbm3_channel_model
     entry.mr_addr = mr_addr;
     entry.mr_op = mr_op;
     entry.half = half;
+    cover_command(cmd, pc, mr_addr, half);
     command_log.push_back(entry);
     if (command_log.size() > log_limit) void'(command_log.pop_front());
   endfunction
@@ -229,6 +281,10 @@ module hbm3_channel_model
     log_command(CMD_ACT, act_pc, act_bank, row, 0, 0, 0, half);
     timing.act(act_pc, act_bank, row, half);
     ledger.activate(act_pc, act_bank, half, rfm_recognized(), level.mmt);
+    if (rfm_recognized() && ledger.raa[act_pc][act_bank] >= level.mmt)
+      tb_cover_pkg::hit("raa_at_mmt");
+    if (!rfm_recognized() && ledger.raa[act_pc][act_bank] >= level.imt)
+      tb_cover_pkg::hit("rfm_blocked_by_table37");
   endfunction
 
   function automatic void run_refresh(bit rfm, bit per_bank, int pc, int bank, longint half);
@@ -243,6 +299,7 @@ module hbm3_channel_model
     end
     need_cnop = 1'b1;
     need_cnop_pc = pc;
+    if (!per_bank && !rfm && ledger.round_open(pc)) tb_cover_pkg::hit("refab_inside_round");
     if (per_bank) begin
       timing.refresh_bank(pc, bank, rfm, half, ledger.round_done_half[pc]);
       if (rfm) ledger.rfm_bank(pc, bank, level.imt);
@@ -272,6 +329,7 @@ module hbm3_channel_model
     if (!from_self_refresh) return;
     ledger.thaw(half);
     if (half - timing.sr_entry_half >= 2 * longint'(cfg.raasrf_ck)) ledger.clear_raa();
+    if (mr[0][0]) tb_cover_pkg::hit("dbi_reset_srx");
     for (int pc = 0; pc < MAX_PCS; pc++) data_bus.reset_read_state(pc);
   endfunction
 
@@ -416,6 +474,13 @@ module hbm3_channel_model
                   rise_pc,
                   rise_bank
                   ));
+    else if (rise_valid)
+      tb_cover_pkg::hit($sformatf(
+                        "pair_%s+%s_%s_pc",
+                        rise_cmd.name(),
+                        all_banks ? "PREAB" : "PREPB",
+                        (pc == rise_pc) ? "same" : "other"
+                        ));
     run_precharge(all_banks, pc, bank, half);
   endfunction
 
@@ -430,6 +495,8 @@ module hbm3_channel_model
       if (!op[6] && previous[6]) parity_off_until = half + 2 * longint'(timing.t.mod);
     end
     if (address == 8) begin
+      tb_cover_pkg::hit($sformatf("arfm_level%0d", op[5:4]));
+      if (op[5:4] != previous[5:4]) tb_cover_pkg::hit("arfm_change");
       if (op[5:4] != previous[5:4] && !ledger.raa_all_zero())
         report.flag(V_ARFM_RAA, half, $sformatf(
                     "ARFM level %0d -> %0d with RAA not zero", previous[5:4], op[5:4]));
@@ -437,6 +504,7 @@ module hbm3_channel_model
         report.flag(V_ARFM_ILLEGAL, half, $sformatf(
                     "ARFM level %0d on a device without ARFM", op[5:4]));
     end
+    if (mr[0][0]) tb_cover_pkg::hit("dbi_reset_mrs");
     for (int pc = 0; pc < MAX_PCS; pc++) data_bus.reset_read_state(pc);
   endfunction
 
@@ -624,6 +692,7 @@ module hbm3_channel_model
 
   final begin
     viol_e kind_value;
+    tb_cover_pkg::print();
     if (report.total != 0) begin
       $display("%s: %0d violations", report.name, report.total);
       for (int kind = 0; kind < V_NUM_KINDS; kind++) begin

@@ -304,6 +304,17 @@ package hbm3_data_pkg;
       if (dbi_bursts[pc] > 0) dbi_bursts[pc]--;
     endfunction
 
+    // Reads as the host ECC sees them: clean, one failed pin, or more
+    function void cover_read(hbm3_burst burst);
+      int pins[int];
+      foreach (burst.faults[i]) pins[burst.faults[i].pin] = 1;
+      if (pins.num() == 0) tb_cover_pkg::hit("ecc_clean");
+      else if (pins.num() == 1) tb_cover_pkg::hit($sformatf("ecc_pin%0d", burst.faults[0].pin));
+      else tb_cover_pkg::hit("ecc_uncorrectable");
+      if (burst.flip_dpar) tb_cover_pkg::hit("dpar_read_error");
+      if (burst.flip_dbi_lane >= 0) tb_cover_pkg::hit("dbi_read_error");
+    endfunction
+
     function ui_pins_t apply_pin_fault(ui_pins_t pins, pin_fault_t fault);
       logic value;
       if (fault.pin < DQ_BITS) value = pins.dq[fault.pin];
@@ -336,8 +347,12 @@ package hbm3_data_pkg;
       index = int'(ui - burst.start_ui);
       read_ui[pc].delete(ui);
       if (index == 0) begin
-        if (last_direction[pc] == DIR_WRITE) reset_read_state(pc);
+        if (last_direction[pc] == DIR_WRITE) begin
+          if (burst.dbi_enable) tb_cover_pkg::hit("dbi_reset_write_to_read");
+          reset_read_state(pc);
+        end
         take_injections(burst);
+        cover_read(burst);
       end
       last_direction[pc] = DIR_READ;
 

@@ -54,6 +54,7 @@ package hbm3_refresh_pkg;
         for (int pc = 0; pc < MAX_PCS; pc++) begin
           for (int sid = 0; sid < num_sids; sid++) begin
             debt[pc][sid]++;
+            tb_cover_pkg::hit($sformatf("refresh_owed%0d", debt[pc][sid]));
             if (debt[pc][sid] > MAX_POSTPONED)
               report.flag(V_REF_POSTPONED, next_accrual, $sformatf(
                           "PC%0d SID%0d has %0d refreshes postponed", pc, sid, debt[pc][sid]));
@@ -124,6 +125,11 @@ package hbm3_refresh_pkg;
 
     function void rfm_all(int pc, int imt);
       for (int bank = 0; bank < MAX_BANKS; bank++) raa[pc][bank] = floor_sub(raa[pc][bank], imt);
+    endfunction
+
+    function bit round_open(int pc);
+      for (int sid = 0; sid < num_sids; sid++) if (round_mask[pc][sid] != '0) return 1'b1;
+      return 1'b0;
     endfunction
 
     function void clear_raa();

@@ -127,6 +127,61 @@ class axi_master;
     if (b.started) return;
     b.started = 1;
     model.write_started(b);
+    cover_write(b);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+
+  bit [4:0] stalled_q;
+
+  function void cover_burst(axi_burst b, string direction);
+    string kind;
+    case (b.burst)
+      AXI_BURST_FIXED: kind = "fixed";
+      AXI_BURST_WRAP: kind = "wrap";
+      default: kind = "incr";
+    endcase
+    tb_cover_pkg::hit($sformatf("axi_%s_%s", direction, kind));
+    if (b.size < 3'd6) tb_cover_pkg::hit($sformatf("axi_%s_narrow", direction));
+  endfunction
+
+  // A write that meets a pending one may merge; one that covers part of a
+  // 32 B half needs a read-modify-write
+  function void cover_write(axi_burst b);
+    bit partial;
+    if (b.overlapping.size() != 0) tb_cover_pkg::hit("hazard_write_after_write");
+    partial = 1'b0;
+    foreach (b.wstrb[i])
+    for (int h = 0; h < AXI_STRB_BITS / 32; h++)
+    if (b.wstrb[i][32*h+:32] != '0 && b.wstrb[i][32*h+:32] != '1) partial = 1'b1;
+    if (partial) tb_cover_pkg::hit("hazard_partial_write");
+  endfunction
+
+  function void cover_read(axi_burst b);
+    foreach (model.pending_writes[port][k]) begin
+      if (model.pending_writes[port][k].overlaps(b)) begin
+        tb_cover_pkg::hit("hazard_read_after_write");
+        break;
+      end
+    end
+  endfunction
+
+  // Each start of a stall, per AXI channel and port
+  function void cover_stalls();
+    bit [4:0] stalled;
+    string names[5] = '{"aw", "w", "ar", "r", "b"};
+    stalled = {
+      vif.bvalid && !vif.bready,
+      vif.rvalid && !vif.rready,
+      vif.arvalid && !vif.arready,
+      vif.wvalid && !vif.wready,
+      vif.awvalid && !vif.awready
+    };
+    for (int k = 0; k < 5; k++)
+    if (stalled[k] && !stalled_q[k])
+      tb_cover_pkg::hit($sformatf("stall_%s_port%0d", names[k], port));
+    stalled_q = stalled;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -186,8 +241,11 @@ class axi_master;
   endfunction
 
   function void sample ();
+    cover_stalls();
+
     // AW
     if (vif.awvalid && vif.awready && cur_aw != null) begin
+      cover_burst(cur_aw, "write");
       cur_aw.t_addr = now;
       note_write_start(cur_aw);
       wr_open.push_back(cur_aw);
@@ -216,6 +274,8 @@ class axi_master;
 
     // AR
     if (vif.arvalid && vif.arready && cur_ar != null) begin
+      cover_burst(cur_ar, "read");
+      cover_read(cur_ar);
       cur_ar.t_addr = now;
       model.read_started(cur_ar);
       rd_open.push_back(cur_ar);
@@ -246,6 +306,8 @@ class axi_master;
     if (b.w_sent != int'(b.len) + 1)
       fail($sformatf("%s: BRESP after %0d of %0d W beats", b.describe(), b.w_sent, b.len + 1));
     b.bresp  = vif.b.resp;
+    if (b.lock && b.exclusive_eligible())
+      tb_cover_pkg::hit((b.bresp == AXI_RESP_EXOKAY) ? "exclusive_pass" : "exclusive_fail");
     b.t_done = now;
     b.done   = 1;
     writes_done++;

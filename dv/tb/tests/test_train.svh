@@ -288,6 +288,11 @@ task automatic wait_train_idle(int max_cycles, string what);
       break;
     end
   end
+
+  // Training outcomes
+  if (value[TRAIN_WDQS_FAIL_SHIFT+:8] != '0) tb_cover_pkg::hit("train_wdqs_fail");
+  if (value[TRAIN_DESKEW_FAIL_SHIFT+:8] != '0) tb_cover_pkg::hit("train_deskew_fail");
+  if (value == '0) tb_cover_pkg::hit("train_done_clean");
 endtask
 
 // Waits until a channel model is in WDQS-to-CK mode with WDQS running
