@@ -8,7 +8,8 @@ draw:  python3 scripts/mutants.py draw UNIT COUNT CONTROL TEST FILE...
 apply: python3 scripts/mutants.py apply ID TREE
        Writes the mutated file of row ID into the copy of the repository TREE.
 relocate: python3 scripts/mutants.py relocate
-       Updates the line number of a row whose unchanged text moved in its file.
+       Moves each row to the line that holds its old text, the nearest one to
+       the recorded line where the text occurs more than once.
 """
 
 import csv
@@ -119,13 +120,28 @@ def draw(unit, count, control, test, files):
         print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['operator']}")
 
 
+def nearest(lines, row):
+    """Line number of the row's old text nearest its recorded line, or None."""
+    recorded = int(row["line"])
+    places = [number for number, text in enumerate(lines, start=1)
+              if text.strip() == row["old"]]
+    if not places:
+        return None
+    return min(places, key=lambda number: (abs(number - recorded), number))
+
+
 def apply(ident, tree):
     row = next(row for row in read_table() if row["id"] == ident)
     path = Path(tree) / row["file"]
+    if not path.exists():
+        sys.exit(f"mutant {ident}: {row['file']} is gone")
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        sys.exit(f"mutant {ident}: line changed, expected {row['old']!r}")
+    number = nearest(lines, row)
+    if number is None:
+        sys.exit(f"mutant {ident}: line gone, no line reads {row['old']!r}")
+    if number != int(row["line"]):
+        print(f"mutant {ident}: text found at line {number}, recorded {row['line']}")
+    index = number - 1
     code, sep, comment = lines[index].partition("//")
     _, new = mutate(code)
     lines[index] = new + sep + comment
@@ -134,17 +150,18 @@ def apply(ident, tree):
 
 def relocate():
     rows = read_table()
+    gone = 0
     for row in rows:
-        lines = [text.strip() for text in (ROOT / row["file"]).read_text().splitlines()]
-        if int(row["line"]) <= len(lines) and lines[int(row["line"]) - 1] == row["old"]:
-            continue
-        places = [number for number, text in enumerate(lines, start=1) if text == row["old"]]
-        if len(places) == 1:
-            print(f"{row['id']}: line {row['line']} -> {places[0]}")
-            row["line"] = str(places[0])
-        else:
-            print(f"{row['id']}: text found {len(places)} times, row left as it is")
+        path = ROOT / row["file"]
+        number = nearest(path.read_text().splitlines(), row) if path.exists() else None
+        if number is None:
+            print(f"{row['id']}: line gone from {row['file']}, the row may leave the table")
+            gone += 1
+        elif number != int(row["line"]):
+            print(f"{row['id']}: line {row['line']} -> {number}")
+            row["line"] = str(number)
     write_table(rows)
+    return gone
 
 
 if __name__ == "__main__":
@@ -153,6 +170,6 @@ if __name__ == "__main__":
     elif sys.argv[1] == "apply":
         apply(sys.argv[2], sys.argv[3])
     elif sys.argv[1] == "relocate":
-        relocate()
+        sys.exit(1 if relocate() else 0)
     else:
         sys.exit(__doc__)
