@@ -23,7 +23,7 @@ run_task() {
   log=$out/$name.log
   local start rc status
   start=$SECONDS
-  (cd "$folder" && timeout "$limit" sby -f -d "$out/$name" "$(basename "$file")" $task) \
+  (cd "$folder" && "$root/scripts/slot.sh" timeout "$limit" sby -f -d "$out/$name" "$(basename "$file")" $task) \
     >"$log" 2>&1
   rc=$?
   status=$(awk '{ print $1 }' "$out/$name/status" 2>/dev/null)
@@ -34,7 +34,21 @@ run_task() {
   elif [ "$status" = PASS ]; then
     status=ERROR
   fi
-  echo "$name $status $((SECONDS - start))s" >"$out/$name.result"
+  echo "$name $status $((SECONDS - start))s $(proof_kind "$file" "$task")" >"$out/$name.result"
+}
+
+# Mode of a task as its configuration gives it: a bounded check states its
+# depth, a proof by PDR or induction holds at any depth
+proof_kind() {
+  local config mode depth
+  config=$(cd "$(dirname "$1")" && sby --dumpcfg "$(basename "$1")" $2 2>/dev/null)
+  mode=$(awk '$1 == "mode" { print $2 }' <<<"$config")
+  depth=$(awk '$1 == "depth" { print $2 }' <<<"$config")
+  case $mode in
+    bmc) echo "bounded to depth ${depth:-20}" ;;
+    prove) echo "unbounded proof" ;;
+    *) echo "mode ${mode:-unknown}" ;;
+  esac
 }
 
 # The slot packer's proofs are the longest, so they start first
@@ -62,8 +76,8 @@ passed=0
 failed=()
 : >"$out/results.txt"
 for name in "${names[@]}"; do
-  read -r _ status seconds <"$out/$name.result" 2>/dev/null || status=ERROR
-  echo "$name ${status:-ERROR} ${seconds:-}" >>"$out/results.txt"
+  read -r _ status seconds kind <"$out/$name.result" 2>/dev/null || status=ERROR
+  echo "$name ${status:-ERROR} ${seconds:-} ${kind:-}" | tee -a "$out/results.txt"
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
   else
