@@ -23,7 +23,7 @@ run_mutant() {
   (cd "$root" && git ls-files -z --cached --others --exclude-standard | \
      grep -zv '^build/' | xargs -0 cp --parents -t "$tree")
   if ! python3 "$root/scripts/mutants.py" apply "$id" "$tree" >"$tree/apply.log" 2>&1; then
-    echo "GONE $id $unit (line changed)"
+    echo "GONE $id $unit (line gone, see apply.log)"
     return
   fi
   local line
@@ -40,7 +40,7 @@ run_mutant() {
       *) args+=("${word//@BUILD@/$build_root}") ;;
     esac
   done
-  (cd "$tree" && timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
+  (cd "$tree" && "$root/scripts/slot.sh" timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
      --seed "$seed" "${args[@]}") >"$tree/sim.log" 2>&1
   local rc=$?
   if grep -qE '^[^ ]+:[0-9]+: error:' "$tree/sim.log"; then

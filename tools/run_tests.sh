@@ -9,40 +9,76 @@ jobs=${3:-$(nproc)}
 filter=${4:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 # A list argument names files of the build folder as @BUILD@
 build_root=$(dirname "$build")
+rm -rf "$build/cache" "$build"/run_* "$build/first.txt" "$build/rest.txt"
+mkdir -p "$build/cache"
 
+# Each test's build: its file list, top and options other than plusargs.
+# The first test of a build compiles it into a cache; the others start from
+# a private copy, because a run rewrites the cache files.
 run_one() {
   local name=$1 flist=$2 top=$3
   shift 3
   local log="$build/$name.log"
-  local seed=1
-  local args=()
-  local expect_fail=0
+  local seed=1 args=() options=() expect_fail=0 word
   for word in "$@"; do
     case $word in
       seed=*) seed=${word#seed=} ;;
       xfail) expect_fail=1 ;;
-      *) args+=("${word//@BUILD@/$build_root}") ;;
+      +*) args+=("${word//@BUILD@/$build_root}") ;;
+      *) options+=("$word") ;;
     esac
   done
-  (cd "$root" && timeout 1800 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
-     --seed "$seed" --cache "$build/cache_$name" "${args[@]}") >"$log" 2>&1
-  local rc=$?
-  rm -rf "$build/cache_$name"
-  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
-    echo "PASS $name"
-  elif [ $expect_fail -eq 1 ]; then
-    echo "XFAIL $name (known issue, log $log)"
+  local tag cache
+  tag=$(printf '%s_' "$flist" "$top" "${options[@]}" | tr -c 'A-Za-z0-9_=\n' '_')
+  cache=$build/cache/$tag
+  local start=$SECONDS
+  if [ "${RUN_PHASE:-}" = first ]; then
+    rm -rf "$cache" && mkdir -p "$cache"
   else
-    echo "FAIL $name (exit $rc, log $log)"
+    [ -d "$cache" ] && cp -r --reflink=auto "$cache" "$build/run_$name"
+    cache=$build/run_$name
+  fi
+  local TIMEFORMAT='%0U %0S' rc cpu
+  cpu=$( { time (cd "$root" && scripts/slot.sh timeout 1800 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
+     --seed "$seed" --cache "$cache" "${options[@]}" "${args[@]}" >"$log" 2>&1; echo $? >"$log.rc"); } 2>&1)
+  rc=$(cat "$log.rc")
+  rm -f "$log.rc"
+  [ "${RUN_PHASE:-}" = first ] || rm -rf "$cache"
+  # Processor time is printed beside wall time because it predicts an
+  # unloaded run
+  local took="$((SECONDS - start)) s, cpu $(( ${cpu% *} + ${cpu#* } )) s"
+  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
+    echo "PASS $name ($took)"
+  elif [ $expect_fail -eq 1 ]; then
+    echo "XFAIL $name (known issue, $took, log $log)"
+  else
+    echo "FAIL $name (exit $rc, $took, log $log)"
   fi
 }
 export -f run_one
 export build root build_root
 
-cat $lists | grep -v '^\s*#' | grep -v '^\s*$' | awk -v filter="$filter" 'filter == "" || $1 ~ filter'  |
-  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/results.txt"
+# Selected tests, the top-level ones first because they run longest
+cat $lists | grep -v '^\s*#' | grep -v '^\s*$' | awk -v filter="$filter" 'filter == "" || $1 ~ filter' |
+  awk '{ print ($3 == "tb_hbmc" ? 0 : 1), NR, $0 }' | sort -k1,1n -k2,2n | cut -d' ' -f3- \
+  >"$build/selected.txt"
+
+# First test of each build, then the rest
+awk '{ key = $2 " " $3; for (i = 4; i <= NF; i++) if ($i !~ /^(\+|seed=|xfail$)/) key = key " " $i }
+     !(key in seen) { seen[key] = 1; print > first; next } { print > rest }' \
+  first="$build/first.txt" rest="$build/rest.txt" "$build/selected.txt"
+touch "$build/first.txt" "$build/rest.txt"
+start=$SECONDS
+RUN_PHASE=first xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/first.txt" |
+  tee "$build/results.txt"
+echo "tests: $(wc -l <"$build/first.txt") builds compiled and first tests run in $((SECONDS - start)) s"
+xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/rest.txt" | tee -a "$build/results.txt"
+echo "tests: $(wc -l <"$build/selected.txt") tests in $((SECONDS - start)) s"
+rm -rf "$build/cache"
+
 passed=$(grep -c '^PASS' "$build/results.txt")
 failed=$(grep -c '^FAIL' "$build/results.txt")
 xfailed=$(grep -c '^XFAIL' "$build/results.txt")
