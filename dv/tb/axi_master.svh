@@ -305,7 +305,7 @@ class axi_master;
     wr_open.delete(index);
     if (b.w_sent != int'(b.len) + 1)
       fail($sformatf("%s: BRESP after %0d of %0d W beats", b.describe(), b.w_sent, b.len + 1));
-    b.bresp  = vif.b.resp;
+    b.bresp = vif.b.resp;
     if (b.lock && b.exclusive_eligible())
       tb_cover_pkg::hit((b.bresp == AXI_RESP_EXOKAY) ? "exclusive_pass" : "exclusive_fail");
     b.t_done = now;

@@ -1866,17 +1866,19 @@ endtask
 // ---------------------------------------------------------------------------
 // Registers and the reserved row
 
+// Named because Verilator 5.052 cannot emit an anonymous struct local to a task
+typedef struct {
+  bit [15:0] offset;
+  bit [31:0] reset;
+  bit [31:0] mask;
+  string name;
+} train_reg_t;
+
 task automatic test_train_regs();
   bit [31:0] value;
   bit slverr;
   int count;
-  struct {
-    bit [15:0] offset;
-    bit [31:0] reset;
-    bit [31:0] mask;
-    string name;
-  }
-      rw[$];
+  train_reg_t rw[$];
   train_model_setup();
   reset_dut();
 
