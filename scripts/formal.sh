@@ -5,7 +5,11 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal}
 jobs=${2:-4}
+# Each process of a task may take FORMAL_TIME_LIMIT seconds of processor
+# time, so that a loaded machine does not time a proof out, and the task
+# FORMAL_WALL_LIMIT seconds of wall time
 limit=${FORMAL_TIME_LIMIT:-360}
+wall_limit=${FORMAL_WALL_LIMIT:-1800}
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -21,20 +25,24 @@ run_task() {
   folder=$(dirname "$file")
   name=$(basename "$folder")${task:+_$task}
   log=$out/$name.log
-  local start rc status
+  local start rc status cpu TIMEFORMAT='%0U %0S'
   start=$SECONDS
-  (cd "$folder" && "$root/scripts/slot.sh" timeout "$limit" sby -f -d "$out/$name" "$(basename "$file")" $task) \
-    >"$log" 2>&1
-  rc=$?
+  cpu=$( { time (cd "$folder" && "$root/scripts/slot.sh" timeout "$wall_limit" \
+    bash -c 'ulimit -t "$0" && exec "$@"' "$limit" sby -f -d "$out/$name" "$(basename "$file")" $task \
+    >"$log" 2>&1; echo $? >"$log.rc"); } 2>&1)
+  rc=$(cat "$log.rc")
+  rm -f "$log.rc"
   status=$(awk '{ print $1 }' "$out/$name/status" 2>/dev/null)
   [ -n "$status" ] || status=ERROR
-  [ $rc -ne 124 ] || status=TIMEOUT
+  [ "$rc" -ne 124 ] || status=TIMEOUT
+  ! grep -q 'returncode=-24' "$log" || status=TIMEOUT
   if [ $rc -eq 0 ] && [ "$status" = PASS ] && grep -q 'DONE (PASS' "$log"; then
     status=PASS
   elif [ "$status" = PASS ]; then
     status=ERROR
   fi
-  echo "$name $status $((SECONDS - start))s $(proof_kind "$file" "$task")" >"$out/$name.result"
+  echo "$name $status $((SECONDS - start))s cpu=$(( ${cpu% *} + ${cpu#* } ))s $(proof_kind "$file" "$task")" \
+    >"$out/$name.result"
 }
 
 # Mode of a task as its configuration gives it: a bounded check states its
