@@ -1,6 +1,6 @@
-// Verilator 5.052 faults on an enum constant named through an instance whose
-// parameters differ from the defaults, so the enum lives in a package and the
-// monitor gives its constants back as localparams.
+// An enum constant named through an instance whose parameters differ from
+// the defaults makes Verilator 5.052 fault, so the enum lives in a package and
+// the monitor gives its constants back as localparams.
 package cmd_monitor_pkg;
 
   typedef enum int {
