@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ per unit from a merged lcov file."""
+"""Line and branch coverage of rtl/ per unit from a merged lcov file, and the
+hits of the test plan's cover points from the test logs."""
 import fnmatch
+import glob
 import os
+import re
 import sys
 
 REQUIRED = 90.0
@@ -81,8 +84,63 @@ def unit_of(source):
     return folder
 
 
+def read_reasons(path, what):
+    entries = {}
+    with open(path) as file:
+        for number, text in enumerate(file, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            words = text.split(None, 1)
+            if len(words) < 2 or len(words[1].split()) < 3:
+                fail(f"{path}:{number}: {what} needs a written reason")
+            entries[words[0]] = words[1]
+    return entries
+
+
+def cover_points(plan_file, uncovered_file, logs):
+    """Prints every planned point with its hits; returns False on a miss."""
+    plan = read_reasons(plan_file, "a cover point")
+    uncovered = read_reasons(uncovered_file, "an uncovered point")
+    hits, tests = {}, {}
+    pattern = re.compile(r"^COVER (\S+) (\d+)$")
+    for log in logs:
+        with open(log, errors="replace") as file:
+            for text in file:
+                match = pattern.match(text.strip())
+                if match:
+                    name = match.group(1)
+                    hits[name] = hits.get(name, 0) + int(match.group(2))
+                    tests.setdefault(name, set()).add(log)
+    ok = True
+    rows = ["cover point                          hits     tests"]
+    for name in plan:
+        rows.append(f"{name:<36} {hits.get(name, 0):<8} {len(tests.get(name, ()))}")
+    missed = [name for name in plan if hits.get(name, 0) == 0]
+    for name in uncovered:
+        if name not in plan:
+            print(f"coverage: uncovered point {name} is not in the plan")
+            ok = False
+        elif name not in missed:
+            print(f"coverage: uncovered point {name} was hit, remove its entry")
+            ok = False
+    failed = [name for name in missed if name not in uncovered]
+    print("\n".join(rows))
+    print(f"coverage: {len(plan) - len(missed)} of {len(plan)} cover points hit, "
+          f"{len(missed) - len(failed)} listed as uncovered")
+    if failed:
+        print(f"coverage: cover points never hit: {' '.join(failed)}")
+        ok = False
+    return ok, rows
+
+
 def main():
     info, exclusion_file, root, report = sys.argv[1:5]
+    cover_ok, cover_rows = True, []
+    if len(sys.argv) > 5:
+        plan_file, uncovered_file, log_folder = sys.argv[5:8]
+        logs = sorted(glob.glob(os.path.join(log_folder, "*.log")))
+        cover_ok, cover_rows = cover_points(plan_file, uncovered_file, logs)
     if not os.path.isfile(info):
         fail(f"{info} not found")
     rules = read_exclusions(exclusion_file)
@@ -118,7 +176,31 @@ def main():
             line = per_file.get((source, "line"), (0, 0))
             branch = per_file.get((source, "branch"), (0, 0))
             file.write(f"{source} {line[0]}/{line[1]} {branch[0]}/{branch[1]}\n")
+        file.write("\n" + "\n".join(cover_rows) + "\n")
     print("\n".join(rows))
+
+    # Every module of rtl/ outside the checkers must have been built. The
+    # dependency files of the builds name every source that was read.
+    counted = set()
+    for deps in glob.glob(os.path.join(os.path.dirname(info), "deps", "*.d")):
+        with open(deps) as file:
+            for word in file.read().split():
+                if word.endswith(".sv"):
+                    counted.add(os.path.relpath(os.path.normpath(os.path.join(root, word)), root))
+    if not counted:
+        fail("no dependency file of a coverage build found")
+    missing = []
+    for path in sorted(glob.glob(os.path.join(root, "rtl", "**", "*.sv"), recursive=True)):
+        source = os.path.relpath(path, root)
+        if source.startswith("rtl/sva/") or source in counted:
+            continue
+        with open(path) as file:
+            if re.search(r"^\s*module\b", file.read(), re.M):
+                missing.append(source)
+    if missing:
+        fail(f"modules with no coverage data: {' '.join(missing)}")
+    if not cover_ok:
+        sys.exit(1)
 
     unused = [rule[0] for rule in rules if rule[3] == 0]
     if unused:
