@@ -45,10 +45,16 @@ run_mutant() {
   local rc=$?
   if grep -qE '^[^ ]+:[0-9]+: error:' "$tree/sim.log"; then
     echo "NOBUILD $id $unit"
+  elif [ $rc -ne 0 ] && grep -qE '^(ERROR|FATAL):' "$tree/sim.log"; then
+    # The check that fired is the kill. Some faults then hold the simulator
+    # in a zero-delay loop until the time-out.
+    if [ $rc -eq 124 ]; then
+      echo "KILLED $id $unit (a check failed, then the run stalled until the time-out)"
+    else
+      echo "KILLED $id $unit"
+    fi
   elif [ $rc -eq 124 ]; then
     echo "TIMEOUT $id $unit"
-  elif [ $rc -ne 0 ] && grep -qE '^(ERROR|FATAL):' "$tree/sim.log"; then
-    echo "KILLED $id $unit"
   elif [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$tree/sim.log"; then
     echo "SURVIVED $id $unit"
   else
