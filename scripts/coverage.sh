@@ -8,6 +8,8 @@ jobs=${2:-2}
 filter=${3:-}
 runs=${COVERAGE_RUNS:-2}
 builds=$(( (jobs + 1) / 2 ))
+# A test may take COVERAGE_TIME_LIMIT seconds of processor time, so that a
+# loaded machine does not time it out, and three times that of wall time
 limit=${COVERAGE_TIME_LIMIT:-1800}
 skipped=$root/dv/coverage/skipped_tests.txt
 exclusions=$root/dv/coverage/exclusions.txt
@@ -92,7 +94,8 @@ run_one() {
   local log=$out/$name.log dat=$out/data/$name.dat
   # Registers start at zero. Random values trip the testbench's checks at the
   # first clock edge, before the reset synchronizer has taken the reset.
-  (cd "$root" && scripts/slot.sh timeout "$limit" "$binary" +verilator+seed+"$seed" \
+  (cd "$root" && scripts/slot.sh timeout $((3 * limit)) bash -c 'ulimit -t "$0" && exec "$@"' \
+    "$limit" "$binary" +verilator+seed+"$seed" \
     +verilator+error+limit+100 +verilator+coverage+file+"$dat" "${args[@]}") >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && [ -s "$dat" ]; then
