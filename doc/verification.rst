@@ -108,6 +108,164 @@ overflow and underflow, the interlock of R3, no duplicate window entries,
 one-hot grants, no overlap with an ACT, APAR, the refresh limits per SID, no
 MRS while a queue is busy, and commit only with the data paths idle.
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the flow needs and then starts the six make
+targets side by side: ``test``, ``coverage``, ``mutants``, ``formal``,
+``lint`` and ``elab``. They share one job slot per core
+(``scripts/slot.sh``). Every simulation, Verilator build, coverage run and
+proof task takes a slot, so the steps together keep to the core count, and a
+step that runs out of work leaves its cores to the others. Lint and elab are
+single processes and run outside the slots. Each step writes
+``build/ci/STEP.log``, and the run prints the wall time of every step and of
+the whole. A step fails on any failed, crashed, timed-out or unparsed check.
+
+The test runner compiles each file list, top and parameter set once and
+starts the other tests of that build from a copy of its compiled image, so a
+test pays only for its own run. A large top-level build takes about 30 s of
+processor time to compile and a small one about 5 s, and 92 tests use each.
+
+CI aims at 30 minutes on eight cores and must stay under 60. The whole of
+``.ci/run`` has not been run on this revision. The figures below were
+measured step by step on an 8-core machine that other work kept at a load
+of 50 to 80, with at most two simulations at a time, so processor time is
+the figure that carries over to an idle machine. The prediction divides the
+processor time of a step by the eight slots, or takes its longest single
+job where that is longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Measured
+     - Predicted on eight idle cores
+   * - ``lint``
+     - about 6 minutes, two Verilator and two slang runs one after another
+       (earlier CI run)
+     - 6 minutes, beside the other steps
+   * - ``test``
+     - 22 minutes on eight jobs before builds were shared (earlier CI run),
+       so at most 176 minutes of processor time. A compile of the large top
+       level costs about 30 s and of the small one about 5 s of processor
+       time, 184 of which the shared builds save. The 26 builds of the lists
+       and their first tests took 205 s of processor time.
+     - about 15 minutes (about 120 minutes of processor time)
+   * - ``elab``
+     - with ``mutants``, 6 minutes of the earlier CI run
+     - a few minutes, beside the other steps
+   * - ``formal``
+     - 711 s of processor time for 13 tasks, the longest 110 s
+     - about 2 minutes
+   * - ``mutants``
+     - 1,054 s of processor time for 37 rows one at a time, of which row
+       22 stalls for its 900 s time-out, and the eqy proofs of rows 4, 15
+       and 28
+     - about 15 minutes, set by row 22's time-out
+   * - ``coverage``
+     - Verilator builds of the unit testbenches took 31 to 131 s of
+       processor time each, and the two-channel top level 230 s to verilate
+       before a C++ compile that was not timed. ``cmd_model_small_random``
+       needs more than 9 minutes of processor time without optimization,
+       against 26 s in the simulator. The 184 top-level runs were not
+       measured.
+     - not known, and likely the longest step: if the top-level runs cost
+       what they cost in the simulator, about 200 minutes of processor time
+       and CI of about 40 minutes; the unoptimized unit runs cost more
+
+
+Proofs
+------
+
+``make formal`` runs every task of every ``.sby`` file under ``dv/formal``,
+so a task that is added or renamed needs no change to the script. The tasks
+cover the refresh limits, rounds, RAA bounds, Table 37 and urgency of
+``chw_refresh``, and overlap, ACT occupancy, rising edges, grants, Table 32,
+APAR, tRREFD, tRP and tFAW of ``chw_slot_pack``. The runner prints each
+task's result with its kind, read from the task's own configuration: a
+bounded check with its depth in cycles, or an unbounded proof (PDR). Each
+folder's README says what the proof leaves out.
+
+A task passes only when SymbiYosys reports PASS. A failed, undecided
+(UNKNOWN) or erroring task fails the step. So does a task whose process
+takes more than six minutes of processor time (``FORMAL_TIME_LIMIT``), or
+that runs past 30 minutes of wall time (``FORMAL_WALL_LIMIT``). The limit is
+on processor time because a loaded machine otherwise times a proof out that
+passes on an idle one.
+
+The table gives one run of ``make formal FORMAL_JOBS=2`` on the RTL of
+revision f03c1fc, on an 8-core machine that other work kept at a load of 50
+to 80. All 13 tasks passed in 23 minutes of wall time and 711 s of
+processor time. The longest task takes under two minutes of processor time,
+so on eight idle cores the step should end in about two minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Result
+     - Processor time
+   * - ``slot_pack_bmc``
+     - bounded to depth 8
+     - pass
+     - 110s
+   * - ``slot_pack_rows``
+     - bounded to depth 10
+     - pass
+     - 95s
+   * - ``refresh_round_clear``
+     - unbounded proof
+     - pass
+     - 36s
+   * - ``refresh_round_once``
+     - bounded to depth 32
+     - pass
+     - 48s
+   * - ``refresh_rfm``
+     - unbounded proof
+     - pass
+     - 29s
+   * - ``refresh_raa``
+     - unbounded proof
+     - pass
+     - 26s
+   * - ``refresh_round_clear_sid1``
+     - unbounded proof
+     - pass
+     - 61s
+   * - ``refresh_raa_sid1``
+     - unbounded proof
+     - pass
+     - 54s
+   * - ``refresh_debt_ab``
+     - bounded to depth 60
+     - pass
+     - 47s
+   * - ``refresh_debt_pb``
+     - bounded to depth 50
+     - pass
+     - 56s
+   * - ``refresh_window``
+     - bounded to depth 40
+     - pass
+     - 77s
+   * - ``refresh_progress_ab``
+     - bounded to depth 40
+     - pass
+     - 25s
+   * - ``refresh_progress_pb``
+     - bounded to depth 40
+     - pass
+     - 47s
+
+Each property is written twice in its ``*_props.sv`` module: once as a
+one-expression assertion for the proof, and once as concurrent SVA under
+the other branch of ``ifdef FORMAL``. The ``*_props_bind.sv`` files bind the
+SVA form into ``chw_refresh`` and ``chw_slot_pack``, and the top-level
+testbench's file list includes them, so the twenty SVA forms run in every
+top-level test.
+
 Mutants
 -------
 
@@ -117,32 +275,35 @@ draws only add rows: four for the training engine, three for the power-state
 unit, and one each for the AXI port and the read data path after their rows
 7 and 13 left the table because the lines they named were rewritten. They
 are deliberate test bugs, applied to a copy of the repository only.
-``tools/run_mutants.sh`` runs the rows of the units listed in
-``dv/mutants/enabled.txt``, which are the units whose own tests pass. A row
-that survives its test needs a new test, an eqy proof that the faulty copy
-equals the RTL (``dv/mutants/equiv``), or one of at most two waivers with a
-reason.
+``tools/run_mutants.sh`` runs every row of the units listed in
+``dv/mutants/enabled.txt``, which now holds every unit. A row is killed only
+when its test fails at run time, by a check, an assertion or the cycle
+watchdog. A copy that does not build, or that runs out of wall time before
+any check fires, is not a kill.
+A row that survives its test needs a new test, an eqy proof that the faulty
+copy equals the RTL (``dv/mutants/equiv``), or one of at most two waivers
+with a reason (``dv/mutants/waivers.tsv``). The eqy proof of row 8 takes
+about 15 minutes, so its waiver line says that it runs outside CI with
+``scripts/mutant_equiv.sh 8``.
 
-Proofs
-------
+A row names its line by number and by its old text. While the RTL changes,
+``scripts/mutants.py apply`` takes the line that holds the old text nearest
+to the recorded number, so a row survives lines moving above it. After a
+merge, ``python3 scripts/mutants.py relocate`` writes the new numbers into
+the table and exits 1 if a row's text is gone from its file. Such a row
+leaves the table, with the reason in the commit message.
 
-``make formal`` runs the SymbiYosys tasks in ``dv/formal`` at small sizes:
-the refresh limits, rounds, RAA bounds, Table 37 and urgency for
-``chw_refresh``, and overlap, ACT occupancy, rising edges, grants, Table 32,
-APAR, tRREFD, tRP and tFAW for ``chw_slot_pack``. Each folder's README states
-the engine, the depth or induction result and what the proof leaves out.
-A task passes only when SymbiYosys reports PASS. A failed, undecided
-(UNKNOWN) or erroring task fails the target, and so does a task that runs
-past six minutes (``FORMAL_TIME_LIMIT``, in seconds). All 13 tasks took
-14.5 minutes with two running in parallel (``FORMAL_JOBS``, 4 by default)
-on a heavily loaded machine, and 28 minutes of task time in all.
-
-Each property is written twice in its ``*_props.sv`` module: once as a
-one-expression assertion for the proof, and once as concurrent SVA under
-the other branch of ``ifdef FORMAL``. The ``*_props_bind.sv`` files bind the
-SVA form into ``chw_refresh`` and ``chw_slot_pack``, and the top-level
-testbench's file list includes them, so the twenty SVA forms run in every
-top-level test.
+``make mutants SIM_JOBS=1`` ran all 37 rows on the RTL of revision f03c1fc
+in 35 minutes of wall time and 1,054 s of processor time, one at a time on
+the loaded machine. 31 rows were killed by their tests, rows 4, 15 and 28
+survived and were proved equivalent by eqy, and rows 8 and 26 are waived.
+Row 22 (``chw_slot_pack``, ``&&`` to ``||`` on the reconfiguration row
+candidate) was caught by ``cmd_random_1``, whose check reported too few
+column commands, but the fault then holds the simulator in a zero-delay loop
+until the 900 s time-out. That run still counted row 22 as a time-out,
+which failed the step. The runner now counts such a row as killed, because
+the check fired first, and marks it in its result line. Row 26 was not
+tried again with an invariant or a test, so its waiver stands as written.
 
 Coverage
 --------
@@ -152,39 +313,45 @@ line and branch coverage and assertions on, runs each test with its own
 seed and plusargs, merges the counts and reports every unit of ``rtl/`` and
 the total. It fails when a testbench does not build, a test fails, crashes
 or runs past 30 minutes (``COVERAGE_TIME_LIMIT``), the coverage data or a
-report line cannot be read, or the total of lines or of branches is below
-90%. A test marked ``xfail`` that fails as expected still counts.
+report line cannot be read, a module of ``rtl/`` outside the checkers was
+in no build, a planned cover point was never hit without a reason, or the
+total of lines or of branches is below 90%. A test marked ``xfail`` that
+fails as expected still counts.
 
 A line is a line that Verilator instruments, which leaves out declarations
 and unconditional continuous assignments. A branch is one arm of an ``if``,
 ``case`` or ``?:``, counted once per source line and kind over every
 instance. Verilator counts only the code that a build elaborates, so a
 generate branch that a build leaves out is missing from its count rather
-than uncovered. The SID logic, for example, exists only in the large sizes.
+than uncovered.
 
-Coverage runs the small top-level build and every unit testbench in the
-sizes that its list names. The unit testbenches default to the large sizes
-(two SID bits, 64-entry queues, four channels for the register block and
-the reconfiguration unit), so the SID logic of every unit is counted, and
-the small top level adds the single-channel and 32-entry cases. The large
-top-level build is left out. It generates about 190 MB of C++ against 37 MB
-for the small one, and it adds only the four-channel wiring of
-``chw_hbmc``.
+The SID logic and the channel wiring are counted from a reduced large
+build. The large top-level tests run in a build of two channels with two
+SID bits and 64-entry queues (``COVERAGE_LARGE``). No generate condition of
+``rtl/`` depends on the number of channels beyond loop bounds and widths, so
+two channels elaborate every line that four do, and the second channel makes
+the per-channel loops and the channel select take more than one value. The
+four-channel build generates about 190 MB of C++, which takes too long to
+compile for CI. The register block and the reconfiguration unit also
+run in four channels in their own testbenches, which covers the register
+decode of channels 2 and 3. The small top level adds the single-channel,
+SID-less and 32-entry cases, and every unit testbench runs in the sizes that
+its list names.
 
-Each testbench is built once per top and parameter set, with ``-O1`` for
-the top level and without optimization for the units, which then build
-about four times faster. The build folder is removed once its tests have
-run.
+The builds run side by side, the top-level ones first, each with ``-O1``
+for the top level and without optimization for the units, which then build
+about four times faster. A build folder is removed once its tests have run.
 
 Registers start at zero under Verilator. With random start values the first
 clock edge trips the AXI master's reset check and the channel model, because
 a reset that is low from time zero gives the reset synchronizer no falling
 edge, so its output is random until the first clock.
 
-``dv/coverage/skipped_tests.txt`` names the tests that are left out and
-``dv/coverage/exclusions.txt`` the code that is left out of the figure, each
-with its reason. The script refuses an entry without a reason and one that
-matches nothing.
+``dv/coverage/skipped_tests.txt`` names the tests that are left out,
+``dv/coverage/dropped_files.txt`` the files that the Verilator builds leave
+out, and ``dv/coverage/exclusions.txt`` the code that is left out of the
+figure, each with its reason. The script refuses an entry without a reason
+and one that matches nothing.
 
 .. list-table::
    :header-rows: 1
@@ -193,132 +360,132 @@ matches nothing.
      - Reason
    * - tests ``model_*``
      - they run the HBM3 channel model alone, which contains no RTL
-   * - tests ``top_*_large``
-     - the large top-level build, left out as described above
-   * - tests ``cmd_small_*``
-     - with ``SID_BITS`` 0 the command testbench stops Verilator 5.052 with an
-       internal fault after an ``ENUMVALUE`` error on ``u_monitor.D_REFPB``
+   * - ``rtl/sva/chw_train_checker.sv`` in the Verilator builds
+     - Verilator 5.052 stops with an internal error on its ``$past`` of
+       unpacked-array elements; its assertions run in every test of
+       ``make test``
    * - ``rtl/sva``
      - the bound checkers are verification code that is never taped out
 
 Results
 ~~~~~~~
 
-The figures below merge 119 tests: the 34 small top-level tests, all unit
-tests of ``axi.list``, ``csr.list``, ``dp.list`` and ``refresh.list``, 19 of
-the 27 command tests and 2 of the 22 queue tests. The random command tests
-(``cmd_random_*``, ``cmd_model_random``, ``cmd_model_small_random``) and 20
-queue tests were not run, because without optimization each takes two to
-five minutes. The counts are the points that Verilator instruments, after
-the exclusions above, so they are far below the number of source lines.
+No coverage figure of this revision exists yet, because ``make coverage``
+has not run to its end on an 8-core machine that other work kept at a load
+of 50 to 80. These parts were run on the RTL of revision f03c1fc:
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-   * - ``rtl/axi`` (``chw_axi_port``)
-     - 100.0% (503 of 503)
-     - 99.8% (481 of 482)
-   * - ``rtl/txq`` (``chw_txq``)
-     - 99.9% (679 of 680)
-     - 100.0% (223 of 223)
-   * - ``rtl/cmd`` (``chw_slot_pack``, ``chw_bank_timer``)
-     - 99.7% (690 of 692)
-     - 97.5% (231 of 237)
-   * - ``rtl/refresh`` (``chw_refresh``)
-     - 100.0% (180 of 180)
-     - 98.8% (160 of 162)
-   * - ``rtl/cfg`` (``chw_recfg``)
-     - 99.0% (206 of 208)
-     - 99.1% (221 of 223)
-   * - ``rtl/cfg`` (``chw_csr``)
-     - 100.0% (551 of 551)
-     - 100.0% (511 of 511)
-   * - ``rtl/dp`` (``chw_wdp``, ``chw_rdp``)
-     - 100.0% (356 of 356)
-     - 100.0% (158 of 158)
-   * - ``rtl/lib``
-     - 100.0% (85 of 85)
-     - 100.0% (49 of 49)
-   * - ``rtl/top``
-     - 100.0% (4 of 4)
-     - no branch
-   * - total
-     - 99.8% (3254 of 3259)
-     - 99.5% (2034 of 2045)
+   * - Part
+     - Outcome
+   * - Verilator build of the two-channel top level with two SID bits
+     - 3 min 50 s of processor time to 113 MB of C++ (the one-channel build
+       gives 37 MB, the four-channel one about 190 MB); its C++ compile at
+       ``-O1`` with two jobs had not ended after 25 minutes of wall time
+   * - SID-less command testbench (``slot_pack.f`` and ``slot_pack_model.f``
+       with ``SID_BITS`` 0)
+     - both build in Verilator again, in 120 to 131 s of processor time;
+       ``cmd_small_pairing`` and ``cmd_small_refpb_round`` pass, and
+       ``cmd_small_random`` was not run to its end
+   * - ``cmd_model_small_random`` without optimization
+     - ran past the 1800 s wall-time limit after about 9 minutes of
+       processor time, so the limit now counts processor time
+   * - unit builds of ``chw_pwr``, ``chw_train`` and ``chw_axi_port``
+     - 31 s, 112 s and 94 s of processor time; ``pwr_random``,
+       ``train_wdqs`` and ``train_eye_example`` pass
+   * - report of those three tests
+     - merges the data, checks the exclusions and the module list, and
+       counts 20 of the 145 cover points
+
+The figure in the README from before the training and power-state units
+were merged is withdrawn.
 
 Cover points
 ------------
 
-This is a first list of the cover points of the test plan. Each is reached
-on purpose by the test named beside it, which checks the outcome. None is
-counted yet as a cover property in the coverage run, so the table says only
-which test reaches it. Once the bound checkers carry ``cover property``
-statements for them, ``make coverage`` counts them, because it builds with
-``--coverage-user``.
+The test plan's cover points are counted by the testbench, not by the
+design. The channel model, the refresh ledger and the data lanes count what
+they see on the PHY frame, the AXI master counts bursts, stalls, exclusive
+outcomes and ordering hazards, and the training wait counts outcomes. Each
+count goes into ``tb_cover_pkg`` under a fixed name, and the channel model
+prints every count as a ``COVER`` line when the run ends. The coverage
+report sums the lines of all test logs against
+``dv/coverage/cover_points.txt``, which lists each planned point with what
+it counts. A point that no test hits fails the run, unless
+``dv/coverage/uncovered_points.txt`` lists it with a reason, and an entry
+there that is hit fails it too. The lines come from the Verilator runs of
+``make coverage``, because Verilator's ``get_coverage()`` returns 0 for
+covergroups.
 
-.. list-table::
+The testbench names a wake by what the channel does next: traffic, an MRS,
+a refresh or RFM, or a self-refresh entry after a power-down exit. Training
+and host traffic both show as traffic, and an SR_EXIT shows as the refresh
+that pays the debt of the stay. "RFM blocked" is a bank at RAAIMT on a
+device that Table 37 says ignores RFM, where the controller must not send
+one. An MRS counts as under traffic within 200 cycles of a column command
+of its channel.
+
+.. list-table:: Planned cover points (``dv/coverage/cover_points.txt``)
    :header-rows: 1
 
-   * - Cover point
-     - Reached by
-     - Counted
-   * - ACT at T0 with tRAS 33 ns at tCK 0.7 ns, PRE at T47.5
-     - ``cmd_tras_trp``, ``top_timing_tras_trp_*``
-     - no
-   * - ACT at T22 after a PRE at T0 and at T0.5 with tRP 15 ns
-     - ``cmd_tras_trp``, ``top_timing_twr_trp_*``
-     - no
-   * - a fifth ACT held until T25 under a 25-CK tFAW
-     - ``cmd_faw``, ``top_timing_tfaw_*``
-     - no
-   * - every falling-edge PRE pairing of Table 32
-     - ``cmd_pairing``
-     - no
-   * - an ACT that spills over the cycle boundary
-     - ``cmd_random_*``
-     - no
-   * - a REFab interrupting a REFpb round
-     - ``refresh_refab_interrupt*``, ``cmd_refpb_round``
-     - no
-   * - REFab and REFpb switched in the middle of a round
-     - ``refresh_mode_switch*``, ``top_refresh_modes_*``
-     - no
-   * - eight REFab postponed, and a ninth in one tREFI refused
-     - ``refresh_debt_limits*``, ``top_refresh_debt_*``
-     - no
-   * - ACT blocked at RAAMMT, and RFM sent at each ARFM level
-     - ``refresh_raa*``, ``top_raa_rfm_*``
-     - no
-   * - an ARFM change while one bank of another channel has RAA above zero
-     - ``recfg_arfm*``, ``top_arfm_change_large``
-     - no
-   * - the first read after a write-to-read turnaround
-     - ``top_turnaround_*``
-     - no
-   * - a single failed pin on each of the 34 pins, and an uncorrectable read
-     - ``rs_codec``, ``top_ecc_pins_*``, ``top_poison_partial_*``
-     - no
-   * - a write merged into a queued write in the cycle of its pick
-     - ``txq_merge_race_*``
-     - no
-   * - a full read and write queue under backpressure
-     - ``txq_random_*``, ``axi_rob_pressure_*``
-     - no
-   * - an exclusive pair that succeeds and one that fails
-     - ``axi_exclusive_*``, ``top_exclusive_*``
-     - no
-   * - reset in mid-traffic, and an access in the first cycle after it
-     - ``axi_reset_*``, ``top_reset_*``
-     - no
-   * - an MRS update with every port saturated
-     - ``top_mrs_saturated_*``
-     - no
+   * - Group
+     - Points
+     - Counted by
+   * - row commands on each half-slot, ACT spill
+     - ``row_half0`` to ``row_half5``, ``act_spill``
+     - channel model
+   * - Table 32 pairings
+     - ``pair_*``, one per rising-edge command, falling PRE and PC that
+       Table 32 allows (18)
+     - channel model
+   * - column slots of both PCs
+     - ``column_slot0_pc0`` to ``column_slot2_pc1``
+     - channel model
+   * - refresh modes and a switch in mid-round
+     - ``row_CMD_REFAB``, ``row_CMD_REFPB``, ``refab_inside_round``
+     - channel model and refresh ledger
+   * - REFab postponement up to 8
+     - ``refresh_owed1`` to ``refresh_owed8``
+     - refresh ledger
+   * - ARFM levels and a change, RAA at RAAMMT, RFM blocked and sent
+     - ``arfm_level0`` to ``arfm_level3``, ``arfm_change``, ``raa_at_mmt``,
+       ``rfm_blocked_by_table37``, ``row_CMD_RFMAB``, ``row_CMD_RFMPB``
+     - channel model
+   * - MRS of each kind under traffic
+     - ``mrs_mrN_under_traffic`` for MR0 to MR4, MR6 and MR8
+     - channel model
+   * - ECC clean, corrected on each pin, uncorrectable
+     - ``ecc_clean``, ``ecc_pin0`` to ``ecc_pin33``, ``ecc_uncorrectable``
+     - data lanes, from the injected faults
+   * - DBI state resets, DPAR errors
+     - ``dbi_reset_write_to_read``, ``dbi_reset_mrs``, ``dbi_reset_srx``,
+       ``dpar_read_error``
+     - data lanes and channel model
+   * - power-down and self-refresh entries and wakes
+     - ``row_CMD_PDE``, ``row_CMD_SRE``, ``row_CMD_PDX``, ``row_CMD_SRX``,
+       ``wake_CMD_PDX_*`` (traffic, MRS, refresh, entry),
+       ``wake_CMD_SRX_*`` (traffic, MRS, refresh)
+     - channel model
+   * - training outcomes
+     - ``train_done_clean``, ``train_wdqs_fail``, ``train_deskew_fail``
+     - the training tests' wait on TRAIN_STATUS
+   * - AXI burst kinds
+     - ``axi_read_*`` and ``axi_write_*`` for INCR, WRAP, FIXED and narrow
+     - AXI master
+   * - backpressure on every channel
+     - ``stall_aw_portN`` and the same for W, AR, R and B, ports 0 to 3
+     - AXI master
+   * - exclusive pass and fail
+     - ``exclusive_pass``, ``exclusive_fail``
+     - AXI master
+   * - ordering hazards
+     - ``hazard_read_after_write``, ``hazard_write_after_write`` (merge),
+       ``hazard_partial_write`` (RMW)
+     - AXI master with the reference model
 
-Not run yet
------------
-
-The SVA forms of the proof properties do not run in simulation, and no
-cover point is counted, as described above.
+No point has been counted over the lists on this revision, because the
+coverage run did not end, so ``dv/coverage/uncovered_points.txt`` is still
+empty and every point that the run does not reach will fail it until it is
+listed there with its reason or reached by a test. The three sample tests
+above hit 20 of the 145 points.

@@ -92,15 +92,16 @@ What is built and runs at the top level in both builds:
 | `make test` | every unit and top-level test in `dv/lists/*.list`; `make test TESTS=regex` runs a subset by name |
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | the synthesis tool's lint of both builds: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.txt` |
-| `make formal` | the SymbiYosys proofs of `dv/formal`; any task that fails, stays undecided or runs past six minutes fails the target |
-| `make coverage` | line and branch coverage of `rtl/` under Verilator over the tests of `dv/lists/*.list`, against 90%; see `doc/verification.rst` |
+| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.txt`, each against its test |
+| `make formal` | every SymbiYosys task of `dv/formal`, with its depth or unbounded proof; a task that fails, stays undecided or runs past its limit fails the target |
+| `make coverage` | line and branch coverage of `rtl/` under Verilator over the tests of `dv/lists/*.list`, against 90%, and the test plan's cover points; see `doc/verification.rst` |
 | `make model` | the Murphi ordering models (needs the Debian package rumur), outside CI |
 | `make synth` | synthesis of both builds at the ASAP7 slow corner; `make synth-units` per unit |
 
-CI runs `.ci/run`, which installs what it needs and runs lint, test, elab and
-mutants. The tools behind these targets and their versions are in
-`tools/README.rst`.
+CI runs `.ci/run`, which installs what it needs and runs lint, test, elab,
+coverage, formal and mutants side by side in one job slot per core, printing
+each step's wall time. The tools behind these targets and their versions are
+in `tools/README.rst`.
 
 ## Measured results
 
@@ -117,8 +118,9 @@ measured it; the top-level tests print the figure in their log under
 | clock | 480 MHz (2083 ps) at the ASAP7 slow corner | missed by 97 ps (small build, 441k cells) and 363 ps (large build, 3.47M cells) by the synthesis estimate, before the last merges (see the known issues) | `make synth` |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 28 cycles from power-down, 152 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
 | ordering models | no error | 11,553 and 170 states, no error | `make model` |
-| proofs at small sizes | refresh and slot-packing invariants | 13 tasks pass: 5 by induction, 8 bounded at depths 8 to 60 (`dv/formal/*/README.rst`) | `make formal` |
-| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines and 99.5% of branches, from partial runs made before the training and power-state units were merged (the tests are named in `doc/verification.rst`); not measured on this revision | `make coverage` |
+| proofs at small sizes | refresh and slot-packing invariants | 13 tasks pass: 5 unbounded proofs by PDR, 8 bounded at depths 8 to 60 cycles; 711 s of processor time in all | `make formal` |
+| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision: the full run did not complete (see the known issues) | `make coverage` |
+| test plan's cover points | each hit at least once | counted, but not measured over the lists on this revision | `make coverage` |
 
 ## Known issues
 
@@ -156,14 +158,26 @@ a test or a review.
   seen in an earlier run of the same test). A read that conflicts with a
   stream of row hits under urgent REFpb waits up to about 600 cycles; the
   specification gives no bound for it.
-- `make coverage` and `make formal` are not in CI, because together they take
-  well over the half hour that CI aims at on this machine. The coverage figure
-  above comes from partial runs made before the training and power-state units
-  were merged, and leaves out the large top-level build, whose C++ takes too
-  long to compile; the test plan's cover points are not counted yet.
+- CI runs all six steps, but the whole of `.ci/run` has not been run on
+  this revision, and its time on eight idle cores is a prediction from the
+  parts that were measured (`doc/verification.rst`). The coverage step has
+  not run to its end: the C++ compile of the reduced large top level (two
+  channels, two SID bits, 113 MB of C++) and the 184 top-level runs did not
+  finish on the loaded machine where they were started, so no line, branch
+  or cover-point figure of this revision exists, and the cover points that
+  no test reaches are not yet listed with reasons. The step is likely the
+  longest of CI and may take it past the half hour that CI aims at; the
+  unoptimized Verilator run of a random command test alone needs over nine
+  minutes of processor time, against 26 s in the simulator.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
-  proved equivalent by eqy.
+  proved equivalent by eqy. Row 26 has not been tried again with an
+  invariant or a new test since its waiver was written.
+- The training unit's bound checker (`rtl/sva/chw_train_checker.sv`) stops
+  Verilator 5.052 with an internal error, so the coverage builds leave it out
+  (`dv/coverage/dropped_files.txt`) and its assertions run only in the
+  simulator of `make test`.
+- No top-level run has been shortened to save CI time.
 - The synthesis lint warns that one read in the FIFO can index past its end;
   the index cannot reach that value, but the storage is not padded.
 - A partial write to memory that was never written and not filled answers
