@@ -158,14 +158,14 @@ job where that is longer.
      - 711 s of processor time for 13 tasks, the longest 110 s
      - about 2 minutes
    * - ``mutants``
-     - 1,054 s of processor time for 37 rows one at a time, of which row
-       22 stalls for its 900 s time-out, and the eqy proofs of rows 4, 15
-       and 28
-     - about 15 minutes, set by row 22's time-out
+     - 1,054 s and 1,116 s of processor time in two runs of the 37 rows
+       one at a time, with the eqy proofs of rows 4, 15 and 28; row 22
+       alone ran 11 to 15 minutes of wall time
+     - under 15 minutes, set by row 22
    * - ``coverage``
      - Verilator builds of the unit testbenches took 31 to 131 s of
        processor time each, and the two-channel top level 230 s to verilate
-       before a C++ compile that was not timed. ``cmd_model_small_random``
+       and more than 16 minutes to compile one of its C++ files. ``cmd_model_small_random``
        needs more than 9 minutes of processor time without optimization,
        against 26 s in the simulator. The 184 top-level runs were not
        measured.
@@ -299,10 +299,14 @@ the loaded machine. 31 rows were killed by their tests, rows 4, 15 and 28
 survived and were proved equivalent by eqy, and rows 8 and 26 are waived.
 Row 22 (``chw_slot_pack``, ``&&`` to ``||`` on the reconfiguration row
 candidate) was caught by ``cmd_random_1``, whose check reported too few
-column commands, but the fault then holds the simulator in a zero-delay loop
-until the 900 s time-out. That run still counted row 22 as a time-out,
-which failed the step. The runner now counts such a row as killed, because
-the check fired first, and marks it in its result line. Row 26 was not
+column commands, but the fault then makes one simulation step take minutes,
+and on the loaded machine the run passed the 900 s time-out. That run
+counted row 22 as a time-out, which failed the step. The runner now counts
+a row whose check fired before a time-out as killed, and marks it in its
+result line. A second run of all rows with that runner, in 35 minutes of
+wall time and 1,116 s of processor time, killed 32 rows, row 22 among them
+without a time-out (its test ended with TEST FAILED after 11 minutes), proved
+rows 4, 15 and 28 equivalent and waived rows 8 and 26, so the step passed. Row 26 was not
 tried again with an invariant or a test, so its waiver stands as written.
 
 Coverage
@@ -382,7 +386,9 @@ of 50 to 80. These parts were run on the RTL of revision f03c1fc:
    * - Verilator build of the two-channel top level with two SID bits
      - 3 min 50 s of processor time to 113 MB of C++ (the one-channel build
        gives 37 MB, the four-channel one about 190 MB); its C++ compile at
-       ``-O1`` with two jobs had not ended after 25 minutes of wall time
+       ``-O1`` with two jobs was stopped unfinished after 35 minutes of wall
+       time, when one of its files alone had taken 16 minutes of processor
+       time
    * - SID-less command testbench (``slot_pack.f`` and ``slot_pack_model.f``
        with ``SID_BITS`` 0)
      - both build in Verilator again, in 120 to 131 s of processor time;

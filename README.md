@@ -119,6 +119,7 @@ measured it; the top-level tests print the figure in their log under
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 28 cycles from power-down, 152 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
 | ordering models | no error | 11,553 and 170 states, no error | `make model` |
 | proofs at small sizes | refresh and slot-packing invariants | 13 tasks pass: 5 unbounded proofs by PDR, 8 bounded at depths 8 to 60 cycles; 711 s of processor time in all | `make formal` |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 37 rows: 32 killed, 3 proved equivalent (rows 4, 15, 28), 2 waived (rows 8, 26), none failed | `make mutants` |
 | line and branch coverage of `rtl/` | at least 90% each | not measured on this revision: the full run did not complete (see the known issues) | `make coverage` |
 | test plan's cover points | each hit at least once | counted, but not measured over the lists on this revision | `make coverage` |
 
