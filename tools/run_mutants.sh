@@ -23,7 +23,7 @@ run_mutant() {
   (cd "$root" && git ls-files -z --cached --others --exclude-standard | \
      grep -zv '^build/' | xargs -0 cp --parents -t "$tree")
   if ! python3 "$root/scripts/mutants.py" apply "$id" "$tree" >"$tree/apply.log" 2>&1; then
-    echo "GONE $id $unit (line changed)"
+    echo "GONE $id $unit (line gone, see apply.log)"
     return
   fi
   local line
@@ -40,15 +40,21 @@ run_mutant() {
       *) args+=("${word//@BUILD@/$build_root}") ;;
     esac
   done
-  (cd "$tree" && timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
+  (cd "$tree" && "$root/scripts/slot.sh" timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
      --seed "$seed" "${args[@]}") >"$tree/sim.log" 2>&1
   local rc=$?
   if grep -qE '^[^ ]+:[0-9]+: error:' "$tree/sim.log"; then
     echo "NOBUILD $id $unit"
+  elif [ $rc -ne 0 ] && grep -qE '^(ERROR|FATAL):' "$tree/sim.log"; then
+    # The check that fired is the kill. Some faults then hold the simulator
+    # in a zero-delay loop until the time-out.
+    if [ $rc -eq 124 ]; then
+      echo "KILLED $id $unit (a check failed, then the run stalled until the time-out)"
+    else
+      echo "KILLED $id $unit"
+    fi
   elif [ $rc -eq 124 ]; then
     echo "TIMEOUT $id $unit"
-  elif [ $rc -ne 0 ] && grep -qE '^(ERROR|FATAL):' "$tree/sim.log"; then
-    echo "KILLED $id $unit"
   elif [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$tree/sim.log"; then
     echo "SURVIVED $id $unit"
   else

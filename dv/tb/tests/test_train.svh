@@ -318,6 +318,11 @@ task automatic wait_train_idle(int max_cycles, string what);
       break;
     end
   end
+
+  // Training outcomes
+  if (value[TRAIN_WDQS_FAIL_SHIFT+:8] != '0) tb_cover_pkg::hit("train_wdqs_fail");
+  if (value[TRAIN_DESKEW_FAIL_SHIFT+:8] != '0) tb_cover_pkg::hit("train_deskew_fail");
+  if (value == '0) tb_cover_pkg::hit("train_done_clean");
 endtask
 
 // Waits until a channel model is in WDQS-to-CK mode with WDQS running
@@ -2133,17 +2138,19 @@ endtask
 // ---------------------------------------------------------------------------
 // Registers and the reserved row
 
+// Named because Verilator 5.052 cannot emit an anonymous struct local to a task
+typedef struct {
+  bit [15:0] offset;
+  bit [31:0] reset;
+  bit [31:0] mask;
+  string name;
+} train_reg_t;
+
 task automatic test_train_regs();
   bit [31:0] value;
   bit slverr;
   int count;
-  struct {
-    bit [15:0] offset;
-    bit [31:0] reset;
-    bit [31:0] mask;
-    string name;
-  }
-      rw[$];
+  train_reg_t rw[$];
   train_model_setup();
   reset_dut();
 
