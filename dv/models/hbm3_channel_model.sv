@@ -22,7 +22,10 @@
 //   set_wdqs2ck_bit moves it.
 // - RFMpb follows REFpb for tRRD and tRREFD, because RFM is scheduled with the
 //   same spacing as REF. An RFM the device ignores (Table 37) is counted as a
-//   violation and changes nothing. MMT is checked only where RFM is recognized.
+//   violation and changes nothing. MMT is checked only where RFM is recognized,
+//   unless set_raa_limit_always asks for it everywhere. The controller keeps
+//   RAAMMT as its own limit whenever RAA counting is on, and tests of that
+//   limit on a device that ignores RFM use it.
 // - A deskew group whose code lies off its eye has its pins inverted, or,
 //   after set_write_eye_stuck, an off-eye write stores them low, so that a
 //   write and a read both off their eyes do not pass. Groups follow Tables 38
@@ -55,6 +58,7 @@
 //   set_timing(timing_t)            device timing, default the standard set
 //   set_device_rfm(rfm, arfm)       DEVICE_ID RFM and ARFM bits
 //   set_raa_level(level, imt, mmt, dec), set_raasrf(ck)
+//   set_raa_limit_always(on)        check RAAMMT also where RFM is not recognized
 //   set_refresh_device(refresh_cfg_t)   the same, from the refresh registers
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
@@ -228,7 +232,7 @@ module hbm3_channel_model
     check_training("ACT", half);
     log_command(CMD_ACT, act_pc, act_bank, row, 0, 0, 0, half);
     timing.act(act_pc, act_bank, row, half);
-    ledger.activate(act_pc, act_bank, half, rfm_recognized(), level.mmt);
+    ledger.activate(act_pc, act_bank, half, rfm_recognized() || cfg.raa_limit_always, level.mmt);
   endfunction
 
   function automatic void run_refresh(bit rfm, bit per_bank, int pc, int bank, longint half);
@@ -678,6 +682,10 @@ module hbm3_channel_model
 
   function automatic void set_raasrf(int ck_count);
     cfg.raasrf_ck = ck_count;
+  endfunction
+
+  function automatic void set_raa_limit_always(bit on);
+    cfg.raa_limit_always = on;
   endfunction
 
   function automatic void set_storage_init(bit random_init, int seed);

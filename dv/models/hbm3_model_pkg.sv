@@ -132,6 +132,7 @@ package hbm3_model_pkg;
     bit         dev_arfm;
     raa_level_t level[NUM_LEVELS];
     int         raasrf_ck;
+    bit         raa_limit_always;
     bit         random_init;
     int         seed;
     int         wdqs2ck_bit;
@@ -185,6 +186,7 @@ package hbm3_model_pkg;
       c.level[level].dec = 16 >> level;
     end
     c.raasrf_ck = 1024;
+    c.raa_limit_always = 1'b0;
     c.random_init = 1'b1;
     c.seed = 1;
     c.wdqs2ck_bit = 3;

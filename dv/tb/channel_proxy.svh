@@ -24,6 +24,8 @@ virtual class channel_proxy;
   pure virtual function void set_device_rfm(bit rfm, bit arfm);
   pure virtual function void set_raa_level(int level, int imt, int mmt, int dec);
   pure virtual function void set_raasrf(int ck_count);
+  // RAAMMT checked also where the device ignores RFM
+  pure virtual function void set_raa_limit_always(bit on);
   pure virtual function bit bank_open(int pc, int bank);
   // 0 active, 1 power-down, 2 self-refresh
   pure virtual function int power_state();

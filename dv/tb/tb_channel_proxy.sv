@@ -78,6 +78,10 @@ module tb_channel_proxy
       u_model.set_raasrf(ck_count);
     endfunction
 
+    function void set_raa_limit_always(bit on);
+      u_model.set_raa_limit_always(on);
+    endfunction
+
     function bit bank_open(int pc, int bank);
       return u_model.bank_open(pc, bank);
     endfunction

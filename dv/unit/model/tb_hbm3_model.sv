@@ -883,6 +883,21 @@ module tb_hbm3_model #(
         act_pre_cycles(0, 3, b + 20, 4);
         run_out();
       end
+      "raa_mmt_always": begin
+        // A device without RFM, with the controller's RAAMMT checked anyway
+        expect_kind(V_RAA_MMT, 1);
+        u_model.set_raa_limit_always(1'b1);
+        u_model.set_raa_level(0, 2, 3, 1);
+        act_pre_cycles(0, 3, b + 20, 4);
+        run_out();
+      end
+      "raa_mmt_ignored": begin
+        // The same ACTs pass when the limit is left to the device
+        u_model.set_raa_level(0, 2, 3, 1);
+        act_pre_cycles(0, 3, b + 20, 4);
+        run_out();
+        if (u_model.raa_count(0, 3) != 4) fail("RAA of PC0 bank 3 should be 4");
+      end
       "rfm_ignored": begin
         expect_kind(V_RFM_IGNORED, 1);
         frames.rfmab(b + 20, 0);
