@@ -199,6 +199,7 @@ module tb_hbmc
   `include "tests/test_sched.svh"
   `include "tests/test_power.svh"
   `include "tests/test_train.svh"
+  `include "tests/test_grant.svh"
 
   initial begin
     rst_n = 1'b0;

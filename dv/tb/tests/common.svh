@@ -113,6 +113,7 @@ task automatic run_named_test(string name);
     "train_deskew_dpar": test_train_deskew_dpar();
     "train_wdqs_deskew_race": test_train_wdqs_deskew_race();
     "train_mix": test_train_mix();
+    "grant_commit": test_grant_commit();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

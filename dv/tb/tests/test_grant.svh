@@ -1,0 +1,206 @@
+// Directed cases where two commands meet in the grant stage, checked on
+// channel 0 by the channel model and by the expected times computed below
+
+localparam int GRANT_REFI_CYCLES = 5571 / CK_PER_CYCLE;
+localparam longint NEVER_HALF = -64'sd1_000_000;
+
+// Commit boundary
+//
+// The channel model takes a new timing set at the first PREab of an update.
+// From there to the commit the channel is quiesced and refresh is held, so no
+// command that the old set governs can follow it.
+int grant_commit_index;
+bit grant_commit_seen;
+
+task automatic grant_commit_watch(int channel, timing_t t, int from_index, int max_cycles);
+  grant_commit_seen = 0;
+  for (int waited = 0; waited < max_cycles; waited++) begin
+    @(negedge clk);
+    for (int k = from_index; k < decoders[channel].log.size(); k++) begin
+      if (decoders[channel].log[k].kind == DEC_PREAB) begin
+        channels[channel].set_timing(t);
+        channel_timing[channel] = t;
+        grant_commit_index = k;
+        grant_commit_seen = 1;
+        return;
+      end
+    end
+  end
+  tb_fail($sformatf("channel %0d: no PREab of the update within %0d cycles", channel, max_cycles));
+endtask
+
+// Writes the shadow set and MR shadows of channel 0, starts the update and
+// moves the model to the new set at its PREab
+task automatic grant_update(timing_t t, bit [7:0] mr0);
+  int from_index;
+  write_timing_set(t);
+  apb.write(reg_mr(0, 0), mr0);
+  apb.write(reg_mr(0, 1), t.wl);
+  apb.write(reg_mr(0, 2), t.rl);
+  apb.write(reg_mr(0, 3), t.ap_wr);
+  apb.write(reg_mr(0, 4), t.ap_ras);
+  apb.write(reg_mr(0, 6), t.ap_rtp);
+  from_index = decoders[0].log.size();
+  apb.write(REG_UPDATE, 32'h1);
+  grant_commit_watch(0, t, from_index, 20_000);
+  wait_status(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "update");
+endtask
+
+function automatic string grant_time(longint half, longint base);
+  return $sformatf("T%0d%s", (half - base) / 2, ((half - base) % 2 != 0) ? ".5" : "");
+endfunction
+
+// Index of the last command of a kind on a PC before a log index, or -1
+function automatic int grant_last_before(cmd_kind_e kind, int pc, int before_index);
+  for (int k = before_index - 1; k >= 0; k--)
+    if (decoders[0].log[k].kind == kind && decoders[0].log[k].pc == pc) return k;
+  return -1;
+endfunction
+
+// Channel 0 commands in a range of halves, for the log of a failing case
+function automatic void grant_dump(longint from_half, longint to_half, longint base,
+                                   bit rows_only = 0);
+  foreach (decoders[0].log[k]) begin
+    cmd_entry_t e;
+    e = decoders[0].log[k];
+    if (e.half < from_half || e.half > to_half) continue;
+    if (rows_only && e.kind inside {DEC_RD, DEC_WR}) continue;
+    $display("tb_hbmc:   %s %s PC%0d bank %0d row %0d%s", grant_time(e.half, base), e.kind.name(),
+             e.pc, e.bank, e.row, e.auto_pre ? " AP" : "");
+  end
+endfunction
+
+// Keeps port 0 busy with reads that alternate two rows of one bank, so every
+// read takes an ACT of that bank
+bit grant_hammer_on;
+
+task automatic grant_hammer(int port, int bank, int depth);
+  int n;
+  n = 0;
+  while (grant_hammer_on) begin
+    if (masters[port].in_flight() < depth) begin
+      masters[port].submit(make_burst(port, 0, 4'(n % 4), dram_addr(port, bank, 20 + n % 2, 0), 0,
+                                      5));
+      n++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Timing-set commit with an ACT and a REFab waiting
+
+// Raises tRC to 72 CK and tRFCab to 410 CK while PC0 hammers one bank with
+// an ACT always waiting and PC1 has a REFab falling due during the update.
+// Later attempts raise both again, at other offsets from the refresh. The
+// channel model judges every command after the commit by the new set. We
+// check the PC0 ACT pairs by hand, and a PC1 read sent right after the PC1
+// REFab must wait the new tRFCab for its ACT. Rows close after 8 idle
+// cycles, so an idle PC1 has every bank closed and refreshes on time.
+task automatic test_grant_commit();
+  int leads[3] = '{20, 12, 30};
+  int reached;
+  timing_t t;
+  reset_dut();
+  init_zeroed(-1);
+  apb.write(REG_SCHED0, 32'h0001_0840);
+  t = standard_timing();
+  grant_hammer_on = 1;
+  fork
+    grant_hammer(0, 5, 6);
+  join_none
+  reached = 0;
+
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    int refab_index;
+    longint refab_cycle;
+    int from_index;
+    int act_index;
+    int pc1_refab;
+    int pc1_act;
+    longint base;
+    longint earliest;
+    axi_burst queued;
+
+    t.rc = 8'(72 + 3 * attempt);
+    t.rfcab = 12'(410 + 38 * attempt);
+    write_timing_set(t);
+
+    // Phase of PC1's refresh
+    from_index = decoders[0].log.size();
+    refab_index = -1;
+    for (int waited = 0; waited < 2 * GRANT_REFI_CYCLES && refab_index < 0; waited++) begin
+      @(negedge clk);
+      refab_index = decoders[0].find(DEC_REFAB, 1, -1, 0, from_index);
+    end
+    if (refab_index < 0) begin
+      tb_fail("no REFab on PC1 within two tREFI");
+      break;
+    end
+    refab_cycle = decoders[0].log[refab_index].half / HALVES_PER_CYCLE;
+    while (cycle < refab_cycle + GRANT_REFI_CYCLES - leads[attempt]) @(posedge clk);
+
+    from_index = decoders[0].log.size();
+    apb.write(REG_UPDATE, 32'h1);
+    grant_commit_watch(0, t, from_index, 20_000);
+    if (!grant_commit_seen) break;
+    base = decoders[0].log[grant_commit_index].half;
+
+    // The REFab that fell due during the update, then a PC1 read whose ACT
+    // must wait the new tRFCab
+    pc1_refab = -1;
+    for (int waited = 0; waited < GRANT_REFI_CYCLES && pc1_refab < 0; waited++) begin
+      @(negedge clk);
+      pc1_refab = decoders[0].find(DEC_REFAB, 1, -1, base, grant_commit_index);
+    end
+    if (pc1_refab < 0) begin
+      tb_fail($sformatf("PC1 owes %0d refreshes, but no REFab followed the commit within tREFI",
+                        channels[0].refresh_debt(1, 0)));
+      grant_dump(base - 2 * 400, base + 2 * 500, base, 1);
+      break;
+    end
+    queued = read_line(1, dram_addr(1, 3, 40 + attempt, 0), 1);
+    wait_burst(queued);
+    wait_status(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "update");
+    pc1_act = decoders[0].find(DEC_ACT, 1, -1, decoders[0].log[pc1_refab].half, pc1_refab);
+    if (pc1_act < 0) begin
+      tb_fail("the PC1 read took no ACT after the REFab");
+      break;
+    end
+    $display("tb_hbmc: attempt %0d, tRC %0d tRFCab %0d, update PREab at T0, PC1 REFab at %s, PC1 ACT at %s",
+             attempt, t.rc, t.rfcab, grant_time(decoders[0].log[pc1_refab].half, base),
+             grant_time(decoders[0].log[pc1_act].half, base));
+    if (decoders[0].log[pc1_refab].half - base < 2 * 60) reached++;
+    earliest = decoders[0].log[pc1_refab].half + 2 * longint'(t.rfcab);
+    if (decoders[0].log[pc1_act].half < earliest) begin
+      tb_fail($sformatf("PC1 ACT at %s after REFab at %s, tRFCab %0d puts it at %s or later",
+                        grant_time(decoders[0].log[pc1_act].half, base),
+                        grant_time(decoders[0].log[pc1_refab].half, base), t.rfcab,
+                        grant_time(earliest, base)));
+      grant_dump(base - 2 * 100, decoders[0].log[pc1_act].half, base, 1);
+    end
+
+    // PC0: every pair of ACTs to the hammered bank around the commit
+    act_index = grant_last_before(DEC_ACT, 0, grant_commit_index);
+    while (act_index >= 0) begin
+      int next_index;
+      next_index = decoders[0].find(DEC_ACT, 0, 5, decoders[0].log[act_index].half + 1,
+                                    act_index + 1);
+      if (next_index < 0) break;
+      if (decoders[0].log[next_index].half >= base &&
+          decoders[0].log[next_index].half - decoders[0].log[act_index].half < 2 * t.rc) begin
+        tb_fail($sformatf("PC0 bank 5 ACTs at %s and %s, tRC %0d",
+                          grant_time(decoders[0].log[act_index].half, base),
+                          grant_time(decoders[0].log[next_index].half, base), t.rc));
+        grant_dump(decoders[0].log[act_index].half, decoders[0].log[next_index].half, base, 1);
+      end
+      act_index = next_index;
+      if (decoders[0].log[act_index].half > base + 2 * 400) break;
+    end
+  end
+
+  grant_hammer_on = 0;
+  wait_idle(20_000);
+  $display("tb_hbmc: %0d of 3 commits had the PC1 REFab within 60 CK of the update PREab", reached);
+  if (reached == 0) tb_fail("no commit met a REFab falling due, so the case was not reached");
+endtask
