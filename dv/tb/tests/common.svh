@@ -114,6 +114,7 @@ task automatic run_named_test(string name);
     "train_wdqs_deskew_race": test_train_wdqs_deskew_race();
     "train_mix": test_train_mix();
     "grant_commit": test_grant_commit();
+    "grant_ap_reopen": test_grant_ap_reopen();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

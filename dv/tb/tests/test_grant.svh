@@ -204,3 +204,87 @@ task automatic test_grant_commit();
   $display("tb_hbmc: %0d of 3 commits had the PC1 REFab within 60 CK of the update PREab", reached);
   if (reached == 0) tb_fail("no commit met a REFab falling due, so the case was not reached");
 endtask
+
+// ---------------------------------------------------------------------------
+// Auto-precharge and the next ACT of the bank
+
+// One access to row A and one to row B of a bank, queued together, so the
+// last burst to A carries auto-precharge. Reads and writes of 32 B and 64 B
+// take turns. The bank closes at
+// max(RD + RTP, ACT + RAS) or max(WR + WL + 2 + WR, ACT + RAS) in CK on a
+// rising edge, and tRP later, rounded up to a rising edge, row B may open.
+// With the standard set that is T48 + 21.5, so T70 and not T69.
+task automatic test_grant_ap_reopen();
+  int samples;
+  timing_t t;
+  t = standard_timing();
+  reset_dut();
+  init_zeroed(-1);
+  samples = 0;
+  for (int s = 0; s < 8; s++) begin
+    bit write;
+    int bank;
+    int start;
+    int act_a;
+    int column;
+    int act_b;
+    longint close_half;
+    longint want;
+    axi_burst first;
+    axi_burst second;
+    write = s % 2;
+    bank = (2 + 3 * s) % BANKS_PER_SID;
+    start = decoders[0].log.size();
+    first = make_burst(0, write, 1, dram_addr(0, bank, 60 + s, 0), 0, (s % 4 < 2) ? 5 : 6);
+    second = make_burst(0, write, 2, dram_addr(0, bank, 90 + s, 0), 0, (s % 4 < 2) ? 5 : 6);
+    masters[0].submit(first);
+    masters[0].submit(second);
+    wait_burst(first);
+    wait_burst(second);
+    repeat (40) @(posedge clk);
+
+    act_a = decoders[0].find(DEC_ACT, 0, bank, 0, start);
+    if (act_a < 0) begin
+      tb_fail($sformatf("no ACT of bank %0d", bank));
+      continue;
+    end
+    act_b = decoders[0].find(DEC_ACT, 0, bank, decoders[0].log[act_a].half + 1, act_a + 1);
+    column = -1;
+    for (int k = act_a + 1; k < act_b; k++)
+      if (decoders[0].log[k].kind == (write ? DEC_WR : DEC_RD) && decoders[0].log[k].pc == 0 &&
+          decoders[0].log[k].bank == bank_t'(bank))
+        column = k;
+    if (column < 0 || act_b < 0) begin
+      tb_fail($sformatf("bank %0d: no column command between the two ACTs", bank));
+      continue;
+    end
+    if (refresh_between(0, decoders[0].log[act_a].half, decoders[0].log[act_b].half + 1)) continue;
+    if (!decoders[0].log[column].auto_pre) begin
+      grant_dump(decoders[0].log[act_a].half, decoders[0].log[act_b].half, decoders[0].log[act_a].half);
+      tb_fail($sformatf("bank %0d: the %s before the conflicting row has no auto-precharge", bank,
+                        write ? "WR" : "RD"));
+      continue;
+    end
+    samples++;
+
+    close_half = write ? decoders[0].log[column].half + 2 * (t.wl + 2 + t.ap_wr) :
+        decoders[0].log[column].half + 2 * t.ap_rtp;
+    if (close_half < decoders[0].log[act_a].half + 2 * t.ap_ras)
+      close_half = decoders[0].log[act_a].half + 2 * t.ap_ras;
+    want = rising_at_or_after(close_half + t.rp_h);
+    if (want < decoders[0].log[act_a].half + 2 * t.rc) want = decoders[0].log[act_a].half + 2 * t.rc;
+    $display("tb_hbmc: ACT at T0, %sA at %s, closed at %s, next ACT at %s, earliest %s",
+             write ? "WR" : "RD", grant_time(decoders[0].log[column].half,
+                                             decoders[0].log[act_a].half),
+             grant_time(close_half, decoders[0].log[act_a].half),
+             grant_time(decoders[0].log[act_b].half, decoders[0].log[act_a].half),
+             grant_time(want, decoders[0].log[act_a].half));
+    if (decoders[0].log[act_b].half < want)
+      tb_fail($sformatf("bank %0d: ACT after %sA at %s, earliest legal %s", bank,
+                        write ? "WR" : "RD",
+                        grant_time(decoders[0].log[act_b].half, decoders[0].log[act_a].half),
+                        grant_time(want, decoders[0].log[act_a].half)));
+  end
+  if (samples < 4) tb_fail($sformatf("only %0d of 8 samples had auto-precharge and no refresh",
+                                     samples));
+endtask
