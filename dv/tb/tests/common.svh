@@ -115,6 +115,7 @@ task automatic run_named_test(string name);
     "train_mix": test_train_mix();
     "grant_commit": test_grant_commit();
     "grant_ap_reopen": test_grant_ap_reopen();
+    "grant_same_cycle": test_grant_same_cycle();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

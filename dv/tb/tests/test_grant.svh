@@ -288,3 +288,150 @@ task automatic test_grant_ap_reopen();
   if (samples < 4) tb_fail($sformatf("only %0d of 8 samples had auto-precharge and no refresh",
                                      samples));
 endtask
+
+// ---------------------------------------------------------------------------
+// Two column bursts of one PC close together
+
+// Smallest gaps between column commands of PC0 seen in a log range, by pair
+function automatic void grant_column_gaps(int from_index, timing_t t, output int wr_rd,
+                                          output int rd_wr, output int rd_rd_short);
+  int groups[$];
+  wr_rd = 1 << 30;
+  rd_wr = 1 << 30;
+  rd_rd_short = 1 << 30;
+  for (int k = from_index; k < decoders[0].log.size(); k++) begin
+    cmd_entry_t now_entry;
+    now_entry = decoders[0].log[k];
+    if (now_entry.pc != 0 || !(now_entry.kind inside {DEC_RD, DEC_WR})) continue;
+    for (int j = k - 1; j >= from_index; j--) begin
+      cmd_entry_t earlier;
+      int gap;
+      earlier = decoders[0].log[j];
+      if (earlier.pc != 0 || !(earlier.kind inside {DEC_RD, DEC_WR})) continue;
+      gap = int'(now_entry.half - earlier.half);
+      if (gap > 2 * 64) break;
+      if (earlier.kind == DEC_WR && now_entry.kind == DEC_RD) begin
+        int need;
+        need = 2 * (t.wl + 2) + 2 * (((earlier.bank / BANKS_PER_SID) == (now_entry.bank / BANKS_PER_SID)
+            && grant_group(earlier.bank, t) == grant_group(now_entry.bank, t)) ? t.wtrl : t.wtrs);
+        if (gap < wr_rd) wr_rd = gap;
+        if (gap < need)
+          tb_fail($sformatf("PC0 RD bank %0d at T%0d, %0d halves after WR bank %0d, want %0d",
+                            now_entry.bank, now_entry.half / 2, gap, earlier.bank, need));
+      end
+      if (earlier.kind == DEC_RD && now_entry.kind == DEC_WR) begin
+        if (gap < rd_wr) rd_wr = gap;
+        if (gap < 2 * t.rtw)
+          tb_fail($sformatf("PC0 WR bank %0d at T%0d, %0d halves after RD bank %0d, tRTW %0d",
+                            now_entry.bank, now_entry.half / 2, gap, earlier.bank, t.rtw));
+      end
+      if (earlier.kind == DEC_RD && now_entry.kind == DEC_RD &&
+          grant_group(earlier.bank, t) != grant_group(now_entry.bank, t) &&
+          earlier.bank / BANKS_PER_SID == now_entry.bank / BANKS_PER_SID) begin
+        if (gap < rd_rd_short) rd_rd_short = gap;
+        if (gap < 2 * t.ccds)
+          tb_fail($sformatf("PC0 RD bank %0d at T%0d, %0d halves after RD bank %0d, tCCDS %0d",
+                            now_entry.bank, now_entry.half / 2, gap, earlier.bank, t.ccds));
+      end
+    end
+  end
+endfunction
+
+function automatic int grant_group(int bank, timing_t t);
+  logic [3:0] ba;
+  ba = 4'(bank % BANKS_PER_SID);
+  return {ba[t.bg_sel[1]], ba[t.bg_sel[0]]};
+endfunction
+
+// Writes to bank group 0 with reads to bank group 1 of the same SID waiting
+// behind them, partial writes to bank group 2 that read first, and then the
+// same with tCCDS at 3 CK and an MR update that sends PREab through streaming
+// traffic
+task automatic test_grant_same_cycle();
+  int from_index;
+  int wr_rd;
+  int rd_wr;
+  int rd_rd;
+  int preab_checked;
+  timing_t t;
+  reset_dut();
+  init_zeroed(-1);
+  t = standard_timing();
+
+  // Write batches ending with reads waiting, and read-modify-writes
+  from_index = decoders[0].log.size();
+  for (int round = 0; round < 6; round++) begin
+    for (int n = 0; n < 12; n++)
+      masters[0].submit(make_burst(0, 1, 4'(n % 4), dram_addr(0, n % 4, 5 + round % 2, n % 8), 0));
+    for (int n = 0; n < 8; n++)
+      masters[0].submit(make_burst(0, 0, 4'(4 + n % 4), dram_addr(0, 4 + n % 4, 7, n % 8), 0));
+    for (int n = 0; n < 4; n++) begin
+      axi_burst partial;
+      partial = make_burst(0, 1, 4'(8 + n), dram_addr(0, 8 + n, 9, n), 0);
+      partial.wstrb[0] = 64'h0000_0000_FFFF_00F0;
+      masters[0].submit(partial);
+    end
+    wait_idle(20_000, "write batch with reads waiting");
+  end
+  grant_column_gaps(from_index, t, wr_rd, rd_wr, rd_rd);
+  $display("tb_hbmc: write batches: shortest WR to RD %0d halves, RD to WR %0d, RD to RD across groups %0d",
+           wr_rd, rd_wr, rd_rd);
+  if (wr_rd == (1 << 30) || rd_wr == (1 << 30)) tb_fail("no turnaround in the write batches");
+
+  // tCCDS of 3 CK: PC0 columns sit on even CK, so two reads of two bank
+  // groups are 4 CK apart at the least
+  t.ccds = 3;
+  grant_update(t, 8'h00);
+  from_index = decoders[0].log.size();
+  for (int round = 0; round < 4; round++) begin
+    for (int n = 0; n < 16; n++)
+      masters[0].submit(make_burst(0, 0, 4'(n % 4), dram_addr(0, 4 * (n % 4), 11, n % 8), 0));
+    wait_idle(20_000, "reads across bank groups");
+  end
+  grant_column_gaps(from_index, t, wr_rd, rd_wr, rd_rd);
+  $display("tb_hbmc: tCCDS 3: shortest RD to RD across groups %0d halves", rd_rd);
+  if (rd_rd == (1 << 30)) tb_fail("no two reads of two bank groups with tCCDS 3");
+  if (rd_rd < 8) tb_fail($sformatf("reads %0d halves apart with tCCDS 3 on even CK", rd_rd));
+
+  // PREab of an MR update against the column bursts just before it
+  foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
+  random_traffic(60, 0, 64 * 1024, 50, 4, 3);
+  repeat (200) @(posedge clk);
+  t = timing_with_latency(17, 8);
+  t.ccds = 3;
+  from_index = decoders[0].log.size();
+  grant_update(t, 8'h00);
+  preab_checked = 0;
+  for (int k = from_index; k < decoders[0].log.size(); k++) begin
+    cmd_entry_t preab;
+    int rd_index;
+    int wr_index;
+    int act_index;
+    timing_t old;
+    preab = decoders[0].log[k];
+    if (preab.kind != DEC_PREAB) continue;
+    old = timing_with_latency(16, 8);
+    rd_index = grant_last_before(DEC_RD, preab.pc, k);
+    wr_index = grant_last_before(DEC_WR, preab.pc, k);
+    act_index = grant_last_before(DEC_ACT, preab.pc, k);
+    if (rd_index >= 0 && preab.half < decoders[0].log[rd_index].half + old.rtp_h)
+      tb_fail($sformatf("PREab PC%0d at T%0d, %0d halves after RD (tRTP %0d)", preab.pc,
+                        preab.half / 2, preab.half - decoders[0].log[rd_index].half, old.rtp_h));
+    if (wr_index >= 0 &&
+        preab.half < decoders[0].log[wr_index].half + 2 * (old.wl + 2) + old.wr_h)
+      tb_fail($sformatf("PREab PC%0d at T%0d, %0d halves after WR (WL + 2 and tWR %0d)",
+                        preab.pc, preab.half / 2, preab.half - decoders[0].log[wr_index].half,
+                        old.wr_h));
+    if (act_index >= 0 && preab.half < decoders[0].log[act_index].half + old.ras_h)
+      tb_fail($sformatf("PREab PC%0d at T%0d, %0d halves after ACT (tRAS %0d)", preab.pc,
+                        preab.half / 2, preab.half - decoders[0].log[act_index].half, old.ras_h));
+    if (rd_index >= 0 || wr_index >= 0)
+      $display("tb_hbmc: PREab PC%0d at T%0d, last RD %0d and last WR %0d halves before", preab.pc,
+               preab.half / 2,
+               (rd_index < 0) ? -1 : preab.half - decoders[0].log[rd_index].half,
+               (wr_index < 0) ? -1 : preab.half - decoders[0].log[wr_index].half);
+    preab_checked++;
+  end
+  if (preab_checked == 0) tb_fail("the MR update sent no PREab");
+  wait_idle(50_000);
+endtask
