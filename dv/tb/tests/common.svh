@@ -116,6 +116,7 @@ task automatic run_named_test(string name);
     "grant_commit": test_grant_commit();
     "grant_ap_reopen": test_grant_ap_reopen();
     "grant_same_cycle": test_grant_same_cycle();
+    "grant_raammt": test_grant_raammt();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -435,3 +435,75 @@ task automatic test_grant_same_cycle();
   if (preab_checked == 0) tb_fail("the MR update sent no PREab");
   wait_idle(50_000);
 endtask
+
+// ---------------------------------------------------------------------------
+// RAAMMT while RFM cannot go
+
+// Reads hammer bank 5 of PC0 with RAAIMT 3 and RAAMMT 4, in REFpb mode with
+// a short tREFI, so that a round often ends just as the bank reaches RAAMMT
+// and its RFM must wait tRFCpb. With +NO_RFM=1 the device ignores RFM, no
+// RFM may be sent and only REFpb lowers the count. The channel model flags
+// any ACT to a bank at RAAMMT, in both settings. We count the cycles in
+// which the bank sat at RAAMMT, and those inside tRFCpb after a completed
+// round of its SID.
+task automatic test_grant_raammt();
+  int at_limit;
+  int at_limit_no_rfm;
+  int scan;
+  int rfm_count;
+  int no_rfm;
+  int refpb_count[4];
+  longint round_end;
+  timing_t t;
+  no_rfm = 0;
+  void'($value$plusargs("NO_RFM=%d", no_rfm));
+  foreach (channels[c]) begin
+    channels[c].set_device_rfm(!no_rfm, 0);
+    channels[c].set_raa_limit_always(1);
+    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 3, 4, 1);
+  end
+  reset_dut();
+  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0403);
+  apb.write(REG_REFRESH, refresh_value(1, 4, !no_rfm, 0, 1));
+  init_zeroed(-1);
+  t = standard_timing();
+  t.refi = 14'(1500);
+  grant_update(t, 8'h00);
+
+  grant_hammer_on = 1;
+  fork
+    grant_hammer(0, 5, 4);
+  join_none
+  at_limit = 0;
+  at_limit_no_rfm = 0;
+  refpb_count = '{0, 0, 0, 0};
+  round_end = NEVER_HALF;
+  scan = decoders[0].log.size();
+  for (int n = 0; n < 12 * 500; n++) begin
+    @(negedge clk);
+    while (scan < decoders[0].log.size()) begin
+      cmd_entry_t e;
+      e = decoders[0].log[scan];
+      scan++;
+      if (e.pc != 0) continue;
+      if (e.kind == DEC_REFAB) refpb_count = '{0, 0, 0, 0};
+      if (e.kind != DEC_REFPB) continue;
+      refpb_count[e.bank/BANKS_PER_SID]++;
+      if (refpb_count[e.bank/BANKS_PER_SID] % BANKS_PER_SID == 0) round_end = e.half;
+    end
+    if (channels[0].raa_count(0, 5) >= 4) begin
+      at_limit++;
+      if (HALVES_PER_CYCLE * cycle < round_end + 2 * t.rfcpb) at_limit_no_rfm++;
+    end
+  end
+  grant_hammer_on = 0;
+  wait_idle(20_000);
+  rfm_count = decoders[0].count(DEC_RFMPB, 0, 0, ALL_TIME) +
+      decoders[0].count(DEC_RFMAB, 0, 0, ALL_TIME);
+  $display("tb_hbmc: %0d REFpb and %0d RFM on PC0, bank 5 at RAAMMT for %0d cycles, %0d of them inside tRFCpb after a round",
+           decoders[0].count(DEC_REFPB, 0, 0, ALL_TIME), rfm_count, at_limit, at_limit_no_rfm);
+  if (no_rfm && rfm_count != 0) tb_fail("RFM sent to a device that ignores it");
+  if (no_rfm && at_limit == 0) tb_fail("bank 5 never reached RAAMMT");
+  if (!no_rfm && at_limit_no_rfm == 0)
+    tb_fail("bank 5 never sat at RAAMMT while a completed round held RFM off");
+endtask
