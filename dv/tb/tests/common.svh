@@ -117,6 +117,7 @@ task automatic run_named_test(string name);
     "grant_ap_reopen": test_grant_ap_reopen();
     "grant_same_cycle": test_grant_same_cycle();
     "grant_raammt": test_grant_raammt();
+    "grant_mrs_refresh": test_grant_mrs_refresh();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -507,3 +507,68 @@ task automatic test_grant_raammt();
   if (!no_rfm && at_limit_no_rfm == 0)
     tb_fail("bank 5 never sat at RAAMMT while a completed round held RFM off");
 endtask
+
+// ---------------------------------------------------------------------------
+// MRS against refresh
+
+// Updates that write MR2 (RL 16 and 17 in turn) requested around the time a
+// REFab falls due, at several offsets. No MRS may fall inside tRFCab and the
+// refresh ledger must stay within its limits.
+task automatic test_grant_mrs_refresh();
+  int offsets[6] = '{12, 6, 3, 0, -3, -8};
+  int near;
+  timing_t t;
+  reset_dut();
+  init_zeroed(-1);
+  apb.write(REG_SCHED0, 32'h0001_0840);
+  foreach (masters[p]) masters[p].set_backpressure(30, 100, 0, 0);
+  near = 0;
+  for (int attempt = 0; attempt < 6; attempt++) begin
+    int refab_index;
+    int from_index;
+    longint refab_cycle;
+    from_index = decoders[0].log.size();
+    refab_index = -1;
+    random_traffic(20, 0, 16 * 1024, 40, 4, 1);
+    for (int waited = 0; waited < 2 * GRANT_REFI_CYCLES && refab_index < 0; waited++) begin
+      @(negedge clk);
+      refab_index = decoders[0].find(DEC_REFAB, 0, -1, 0, from_index);
+    end
+    if (refab_index < 0) begin
+      tb_fail("no REFab on PC0 within two tREFI");
+      break;
+    end
+    refab_cycle = decoders[0].log[refab_index].half / HALVES_PER_CYCLE;
+    t = timing_with_latency(16 + (attempt + 1) % 2, 8);
+    write_timing_set(t);
+    apb.write(reg_mr(0, 1), t.wl);
+    apb.write(reg_mr(0, 2), t.rl);
+    wait_idle(20_000);
+    random_traffic(6, 0, 16 * 1024, 40, 4, 1);
+    while (cycle < refab_cycle + GRANT_REFI_CYCLES - offsets[attempt] - 4) @(posedge clk);
+    from_index = decoders[0].log.size();
+    apb.write(REG_UPDATE, 32'h1);
+    grant_commit_watch(0, t, from_index, 20_000);
+    if (!grant_commit_seen) break;
+    wait_status(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "update");
+
+    for (int k = from_index; k < decoders[0].log.size(); k++) begin
+      if (decoders[0].log[k].kind != DEC_MRS) continue;
+      for (int pc = 0; pc < 2; pc++) begin
+        int refab;
+        refab = grant_last_before(DEC_REFAB, pc, k);
+        if (refab < 0) continue;
+        $display("tb_hbmc: attempt %0d, MRS at T%0d, %0d CK after the REFab of PC%0d", attempt,
+                 decoders[0].log[k].half / 2,
+                 (decoders[0].log[k].half - decoders[0].log[refab].half) / 2, pc);
+        if (decoders[0].log[k].half - decoders[0].log[refab].half < 2 * 600) near++;
+        if (decoders[0].log[k].half < decoders[0].log[refab].half + 2 * t.rfcab)
+          tb_fail($sformatf("MRS at T%0d inside tRFCab of the REFab of PC%0d at T%0d",
+                            decoders[0].log[k].half / 2, pc, decoders[0].log[refab].half / 2));
+      end
+    end
+  end
+  wait_idle(50_000);
+  $display("tb_hbmc: %0d MRS within 600 CK of a REFab", near);
+  if (near == 0) tb_fail("no MRS came near a REFab, so the case was not reached");
+endtask
