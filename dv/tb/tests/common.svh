@@ -118,6 +118,7 @@ task automatic run_named_test(string name);
     "grant_same_cycle": test_grant_same_cycle();
     "grant_raammt": test_grant_raammt();
     "grant_mrs_refresh": test_grant_mrs_refresh();
+    "grant_pde_act": test_grant_pde_act();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

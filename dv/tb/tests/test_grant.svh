@@ -509,7 +509,7 @@ task automatic test_grant_raammt();
 endtask
 
 // ---------------------------------------------------------------------------
-// MRS against refresh
+// MRS against refresh, and power-down entry against a queued ACT
 
 // Updates that write MR2 (RL 16 and 17 in turn) requested around the time a
 // REFab falls due, at several offsets. No MRS may fall inside tRFCab and the
@@ -571,4 +571,37 @@ task automatic test_grant_mrs_refresh();
   wait_idle(50_000);
   $display("tb_hbmc: %0d MRS within 600 CK of a REFab", near);
   if (near == 0) tb_fail("no MRS came near a REFab, so the case was not reached");
+endtask
+
+// A two-cycle power-down idle time and single reads to closed banks sent at
+// every delay from 0 to 47 cycles after the previous read completes, so some
+// arrive while the entry is under way. No PDE may go out with a bank open.
+task automatic test_grant_pde_act();
+  int entries;
+  int close_calls;
+  reset_dut();
+  init_zeroed(-1);
+  power_watch_start();
+  apb.write(REG_PWR_IDLE, pwr_idle_value(2, 0));
+  close_calls = 0;
+  for (int delay = 0; delay < 48; delay++) begin
+    axi_burst b;
+    int start;
+    longint sent;
+    repeat (delay) @(posedge clk);
+    start = decoders[0].log.size();
+    sent = cycle;
+    b = read_line(delay % 2, dram_addr(delay % 2, delay % 16, 200 + delay, 0), 1);
+    wait_burst(b);
+    for (int k = start; k < decoders[0].log.size(); k++) begin
+      int act;
+      if (decoders[0].log[k].kind != DEC_PDE) continue;
+      act = grant_last_before(DEC_ACT, delay % 2, decoders[0].log.size());
+      if (act >= 0 && decoders[0].log[k].half - decoders[0].log[act].half < 2 * 60) close_calls++;
+    end
+  end
+  wait_idle(20_000);
+  entries = decoders[0].count(DEC_PDE, -1, 0, ALL_TIME);
+  $display("tb_hbmc: %0d PDE, %0d within 60 CK of an ACT", entries, close_calls);
+  if (entries < 8) tb_fail($sformatf("only %0d power-down entries", entries));
 endtask
