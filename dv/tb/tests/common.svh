@@ -119,6 +119,7 @@ task automatic run_named_test(string name);
     "grant_raammt": test_grant_raammt();
     "grant_mrs_refresh": test_grant_mrs_refresh();
     "grant_pde_act": test_grant_pde_act();
+    "grant_spill": test_grant_spill();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

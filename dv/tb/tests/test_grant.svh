@@ -605,3 +605,57 @@ task automatic test_grant_pde_act();
   $display("tb_hbmc: %0d PDE, %0d within 60 CK of an ACT", entries, close_calls);
   if (entries < 8) tb_fail($sformatf("only %0d power-down entries", entries));
 endtask
+
+// ---------------------------------------------------------------------------
+// ACT spill against the other PC's row command
+
+// PC0 reads random rows so that its ACTs often spill into half 0 of the next
+// cycle, while PC1 refreshes per bank with a short tREFI and takes a few ACTs
+// of its own. The channel model flags any command inside an ACT and every
+// Table 32 pairing. We count the cycles in which a PC1 REFpb followed a
+// spilled PC0 ACT.
+task automatic test_grant_spill();
+  int spills;
+  int refpb_after;
+  int row_after;
+  int from_index;
+  timing_t t;
+  reset_dut();
+  apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
+  init_zeroed(-1);
+  t = standard_timing();
+  t.refi = 14'(1500);
+  grant_update(t, 8'h00);
+  from_index = decoders[0].log.size();
+  for (int n = 0; n < 600; n++)
+    masters[0].submit(make_burst(0, 0, 4'(n % 8), dram_addr(0, $urandom_range(
+                                 (BANKS_PER_SID << SID_BITS) - 1), $urandom_range(2047), 0), 0));
+  for (int n = 0; n < 40; n++)
+    masters[1].submit(make_burst(1, 0, 4'(n % 8), dram_addr(1, $urandom_range(
+                                 (BANKS_PER_SID << SID_BITS) - 1), $urandom_range(2047), 0), 0));
+  wait_idle(100_000);
+  spills = 0;
+  refpb_after = 0;
+  row_after = 0;
+  for (int k = from_index; k < decoders[0].log.size(); k++) begin
+    cmd_entry_t act;
+    act = decoders[0].log[k];
+    if (act.kind != DEC_ACT || act.pc != 0 || act.half % HALVES_PER_CYCLE != 0) continue;
+    spills++;
+    for (int j = k + 1; j < decoders[0].log.size(); j++) begin
+      cmd_entry_t other;
+      other = decoders[0].log[j];
+      if (other.half >= act.half + HALVES_PER_CYCLE) break;
+      if (other.pc != 1 || other.kind inside {DEC_RD, DEC_WR, DEC_MRS}) continue;
+      if (other.half <= act.half)
+        tb_fail($sformatf("PC1 %s at T%0d inside the PC0 ACT ending at T%0d", other.kind.name(),
+                          other.half / 2, act.half / 2));
+      row_after++;
+      if (other.kind == DEC_REFPB) refpb_after++;
+    end
+  end
+  $display("tb_hbmc: %0d spilled PC0 ACTs, %0d PC1 row commands in their cycles, %0d of them REFpb",
+           spills, row_after, refpb_after);
+  if (spills == 0) tb_fail("no PC0 ACT spilled into the next cycle");
+  if (refpb_after == 0) tb_fail("no PC1 REFpb in the cycle of a spilled PC0 ACT");
+endtask
