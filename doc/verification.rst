@@ -22,6 +22,9 @@ HBM3 channel model (``dv/models``)
    on DERR, and a separate read and write eye per deskew group. Storage starts
    random or zero. Each violation is an ``$error``, so a test with a violation
    fails. Its header lists the decisions taken where the documents leave room.
+   The testbench gives it the timing set. A test that commits a new set under
+   traffic hands it over at the first PREab of the update, because from there
+   to the commit the channel is quiesced and refresh starts are held.
 
 Reference model (``dv/tb``)
    Keeps the reference memory of each port and the outstanding transactions.
@@ -78,7 +81,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM
+     - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC)
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example, per-group eyes, DPAR, ECC off, DBI refusal, RAA at RAAMMT, the alignment with and without DERR noise, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset

@@ -161,6 +161,15 @@ a test or a review.
   above comes from partial runs made before the training and power-state units
   were merged, and leaves out the large top-level build, whose C++ takes too
   long to compile; the test plan's cover points are not counted yet.
+- `top_grant_commit_small` and `top_grant_commit_large` fail (marked xfail).
+  After an update that raises tRC from 69 to 72 CK, an ACT granted in the
+  first cycles after the commit is only 69 CK after the previous ACT of its
+  bank, which was granted before the update. The new tRFCab is kept.
+- `top_grant_ap_reopen_small` and `top_grant_ap_reopen_large` fail (marked
+  xfail). A 32 B write whose bank has a write to another row queued is not
+  given auto-precharge, and a separate PREpb closes the row at the half the
+  auto-precharge would have used. The 64 B writes and the reads of the test
+  take auto-precharge, and every next ACT follows at the earliest legal half.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
   proved equivalent by eqy.
