@@ -447,9 +447,10 @@ endtask
 // ignores RFM, no RFM may be sent and only refresh lowers the counts. The
 // channel model flags any ACT to a bank at RAAMMT, in both settings. We count
 // the cycles in which a bank sat at RAAMMT, and those inside tRFCpb after a
-// completed round of its SID. The second count is only printed, because the
-// controller has kept it at zero in every run so far: it never let a hammered
-// bank reach RAAMMT inside that window.
+// completed round of the PC. The second count is only printed. In the small
+// build it stays at zero, because the REFpb that ends a round goes to a
+// hammered bank, which then cannot open either. In the large build the rounds
+// of the other SIDs hold RFM off too, and the count is well above zero.
 task automatic test_grant_raammt();
   int at_limit;
   int at_limit_no_rfm;
