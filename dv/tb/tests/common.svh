@@ -118,6 +118,13 @@ task automatic run_named_test(string name);
     "train_deskew_dpar": test_train_deskew_dpar();
     "train_wdqs_deskew_race": test_train_wdqs_deskew_race();
     "train_mix": test_train_mix();
+    "grant_commit": test_grant_commit();
+    "grant_ap_reopen": test_grant_ap_reopen();
+    "grant_same_cycle": test_grant_same_cycle();
+    "grant_raammt": test_grant_raammt();
+    "grant_mrs_refresh": test_grant_mrs_refresh();
+    "grant_pde_act": test_grant_pde_act();
+    "grant_spill": test_grant_spill();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -183,6 +183,15 @@ a test or a review.
   longest of CI and may take it past the half hour that CI aims at; the
   unoptimized Verilator run of a random command test alone needs over nine
   minutes of processor time, against 26 s in the simulator.
+- `top_grant_commit_small` and `top_grant_commit_large` fail (marked xfail).
+  After an update that raises tRC from 69 to 72 CK, an ACT granted in the
+  first cycles after the commit is only 69 CK after the previous ACT of its
+  bank, which was granted before the update. The new tRFCab is kept.
+- `top_grant_ap_reopen_small` and `top_grant_ap_reopen_large` fail (marked
+  xfail). A 32 B write whose bank has a write to another row queued is not
+  given auto-precharge, and a separate PREpb closes the row at the half the
+  auto-precharge would have used. The 64 B writes and the reads of the test
+  take auto-precharge, and every next ACT follows at the earliest legal half.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
   proved equivalent by eqy. Row 26 has not been tried again with an
