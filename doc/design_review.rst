@@ -420,3 +420,69 @@ grant out of the refresh and power-state picks were reviewed in the same way.
      - Both units pick without the grant, and the grant only selects between that pick and no candidate (the refresh unit) or between the two possible next steps (the power unit).
      - every ``pwr_*``, ``refresh_*`` and ``top_pwr_*`` test; synthesis not rerun
 
+
+Grant stage on registered masks
+-------------------------------
+
+The grant stage with registered expiry masks was reviewed from the
+requirements and the specification alone, before its RTL was merged. Each
+case was then driven at the top level by a directed test written from the
+documents, with the channel model's timing checker as the judge. Where a row
+says the case holds, the test found the RTL already doing what the plan's
+text left out, and the text of the specification was not amended for it in
+this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - An update raises tRC from 69 to 72 CK. A queued ACT to a bank activated just before the update is granted in the first cycles after the commit, 69 CK after that bank's last ACT, because the bank's running timer was written with the old tRC.
+     - high
+     - An update that raises tRC or tFAW commits no earlier than the larger new value after its last PREab, which follows every earlier ACT (``chw_recfg_lane``). An update that raises neither commits as before, so the MRS-only stall is unchanged. A raised tRFCab is already kept by the next REFab.
+     - ``top_grant_commit_*`` (failed before the fix)
+   * - G2
+     - ACT at T0 and a read with auto-precharge at T20 under the reset set: the device closes the bank at max(ACT + tRAS, RD + tRTP), so the next ACT is legal at T70. A reopen timer built only from RD + tRTP + tRP would allow T69.
+     - high
+     - Holds: the next ACT went at T70 after a read and at the earliest legal half after a 64 B write. A 32 B write with a conflicting write queued got a separate PREpb instead of auto-precharge, which is legal but not what the specification says; it is in the known issues.
+     - ``top_grant_ap_reopen_*`` (fails on the 32 B write only)
+   * - G3
+     - A write and a read of one PC to two bank groups of one SID in one cycle's two column slots: the pair check names bank group and SID only, so tWTRS or tRTW between them could be missed, and also tCCDS programmed above 2 CK and a PREab beside a column burst of its PC.
+     - high
+     - Holds: the shortest WR to RD gap was exactly WL + 2 + tWTRS, RD to WR exactly tRTW, two reads with tCCDS of 3 CK were 8 halves apart, and the PREab of an update came tRTP after the last read.
+     - ``top_grant_same_cycle_*``
+   * - G4
+     - A bank at RAAMMT while RFM cannot go (inside the tRFCpb that ends a round, or at an ARFM level where the device ignores RFM): the ACT masks named in the plan do not include the RAA block.
+     - medium
+     - Holds: no ACT went to a bank at RAAMMT in either setting; the channel model gained a check for a device that ignores RFM.
+     - ``top_grant_raammt_*``, ``top_grant_raammt_norfm_*``; ``model_refresh_raa_mmt_always``, ``model_refresh_raa_mmt_ignored``
+   * - G5
+     - The plan does not list the masks of MRS, PDE and SRE: an update's MRS and a REFab candidate become legal in the same cycle, and a PDE could be granted with a bank left open by a queue ACT in flight.
+     - medium
+     - Holds: no MRS landed inside tRFCab and no power-down entry went with a bank open over 33 entries, 5 of them within 60 CK of an ACT.
+     - ``top_grant_mrs_refresh_*``, ``top_grant_pde_act_*``
+   * - G6
+     - An ACT of PC0 on the last half of a cycle spills into half 0 of the next, and no registered input of G names that half as busy for PC1's row command.
+     - low
+     - Holds: about 220 spilled ACTs per run, up to 7 of them beside a REFpb of the other PC in the next cycle, with no overlap and every pairing from Table 32.
+     - ``top_grant_spill_*``
+   * - G7
+     - Read literally, the quiesced mode allows no queue command, so the window that the update waits to drain could never empty.
+     - low
+     - Holds: the queues stop picking and offering ACTs first, the mode stays normal until the window is empty, and only then is it quiesced.
+     - ``top_mrs_saturated_*``, ``recfg_*``
+   * - G8
+     - The mask rule "bit k is set when the value is at most k + 6" fits masks counted by half only: ACT masks need the ACT's second half and column masks the slot's half, and written values can go below zero.
+     - low
+     - None in the text yet. The bank timer's checker asserts every cycle that each registered mask equals a direct compare of the timers, in every command and top-level test.
+     - ``a_bank_mask`` in ``chw_bank_timer_checker``; ``cmd_*``
+   * - G9
+     - The plan says timers that are overwritten gate the command that writes them, which is false for tRDMRS and tMOD; overwriting is right there only because each has one writer with a fixed offset, and two reads of the two PCs in one cycle must leave the later slot's value.
+     - low
+     - None in the text yet.
+     - ``cmd_rdmrs``, ``cmd_model_rdmrs``

@@ -713,6 +713,14 @@ cycle and traffic resumes. Queued requests stay queued. APAR is generated on
 every half-slot, so parity is valid through the tMOD window of a parity-enable
 MRS.
 
+The bank timers keep the values written by commands granted before the
+commit. An update that raises tRC or tFAW therefore commits no earlier than
+the larger of the two new values after the last PREab of the update, which
+comes after every earlier ACT, so the first ACT after the commit meets the new
+values. For example, raising tRC from 69 to 72 CK delays the commit until
+72 CK after the second PREab. An update that raises neither, which includes
+every MRS-only update, commits as soon as tMOD allows.
+
 An ARFM level change quiesces every channel, drains RAA to zero (RFMab where
 the device recognizes RFM at the current level, otherwise REF paying RAADEC),
 writes MR8 with the same level on every channel, switches the thresholds and

@@ -91,6 +91,7 @@ module chw_recfg_lane
   logic [POWER_UP_BITS-1:0] power_up_q;
   logic [MOD_BITS-1:0] mod_wait_q;
   logic [SETTLE_BITS-1:0] settle_q;
+  logic [CK_TIMER_BITS-1:0] reopen_wait_q;
   logic [1:0] preab_done_q;
   logic train_value_q;
   logic train_value_next;
@@ -170,6 +171,7 @@ module chw_recfg_lane
 
   // Step conditions
   logic mod_done;
+  logic reopen_done;
   logic train_request;
   logic preab_all_done;
   logic last_mrs_granted;
@@ -179,6 +181,7 @@ module chw_recfg_lane
   logic [NUM_MRS-1:0] mrs_mask_enter;
 
   assign mod_done = (mod_wait_q == '0) && !mrs_grant;
+  assign reopen_done = (reopen_wait_q == '0);
   assign train_request = train_mr8_req && !ack_q;
   assign preab_all_done = (preab_done_q | {row_grant[1], row_grant[0]}) == 2'b11;
   assign last_mrs_granted = mrs_grant && ((mrs_mask_q & ~(NUM_MRS'(1) << mrs_cand_q.req.mr_addr)) == '0);
@@ -227,7 +230,7 @@ module chw_recfg_lane
       end
 
       LANE_MOD: begin
-        if (mod_done && dp_idle) begin
+        if (mod_done && dp_idle && (reopen_done || op_q != OP_UPDATE)) begin
           unique case (op_q)
             OP_INIT: begin
               state_next   = LANE_NORMAL;
@@ -379,6 +382,17 @@ module chw_recfg_lane
 
   assign mod_load = (MOD_BITS'(timing_q.mod) > MOD_BITS'(4)) ? MOD_BITS'(timing_q.mod) - MOD_BITS'(4) : '0;
 
+  // Reopen wait of an update that raises tRC or tFAW
+  // The bank timers keep the old tRC and tFAW for ACTs granted before the
+  // update. An update that raises either therefore commits no earlier than
+  // the larger new value after the last PREab, which follows every earlier
+  // ACT, so the first ACT after the commit meets the new value.
+  logic [CK_TIMER_BITS-1:0] reopen_load;
+  logic act_spacing_raised;
+
+  assign act_spacing_raised = (shadow_timing.rc > timing_q.rc) || (shadow_timing.faw > timing_q.faw);
+  assign reopen_load = (shadow_timing.rc > shadow_timing.faw) ? shadow_timing.rc : shadow_timing.faw;
+
   // Registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,6 +403,7 @@ module chw_recfg_lane
       power_up_q <= '0;
       mod_wait_q <= '0;
       settle_q <= '0;
+      reopen_wait_q <= '0;
       preab_done_q <= '0;
       train_value_q <= 1'b0;
       update_pending_q <= 1'b0;
@@ -458,6 +473,15 @@ module chw_recfg_lane
       if (state_next == LANE_NORMAL || state_next == LANE_FILL) begin
         quiesce_q  <= 1'b0;
         quiesced_q <= 1'b0;
+      end
+
+      if (state_q == LANE_PREAB && state_next != LANE_PREAB && op_q == OP_UPDATE &&
+          act_spacing_raised) begin
+        reopen_wait_q <= reopen_load;
+      end else if (reopen_wait_q > CK_TIMER_BITS'(CK_PER_CYCLE)) begin
+        reopen_wait_q <= reopen_wait_q - CK_TIMER_BITS'(CK_PER_CYCLE);
+      end else begin
+        reopen_wait_q <= '0;
       end
 
       if (state_q != LANE_PREAB) preab_done_q <= '0;

@@ -170,7 +170,10 @@ task automatic test_grant_commit();
     $display("tb_hbmc: attempt %0d, tRC %0d tRFCab %0d, update PREab at T0, PC1 REFab at %s, PC1 ACT at %s",
              attempt, t.rc, t.rfcab, grant_time(decoders[0].log[pc1_refab].half, base),
              grant_time(decoders[0].log[pc1_act].half, base));
-    if (decoders[0].log[pc1_refab].half - base < 2 * 60) reached++;
+    // An update that raises tRC commits no earlier than the new tRC after its
+    // last PREab (specification, Reconfiguration), and the held REFab goes
+    // right after the commit
+    if (decoders[0].log[pc1_refab].half - base < 2 * (60 + longint'(t.rc))) reached++;
     earliest = decoders[0].log[pc1_refab].half + 2 * longint'(t.rfcab);
     if (decoders[0].log[pc1_act].half < earliest) begin
       tb_fail($sformatf("PC1 ACT at %s after REFab at %s, tRFCab %0d puts it at %s or later",
@@ -201,7 +204,7 @@ task automatic test_grant_commit();
 
   grant_hammer_on = 0;
   wait_idle(20_000);
-  $display("tb_hbmc: %0d of 3 commits had the PC1 REFab within 60 CK of the update PREab", reached);
+  $display("tb_hbmc: %0d of 3 commits had the PC1 REFab within tRC + 60 CK of the update PREab", reached);
   if (reached == 0) tb_fail("no commit met a REFab falling due, so the case was not reached");
 endtask
 
