@@ -366,6 +366,35 @@ stop all traffic to the SID, which is the whole PC in the small build. The REFab
 command boundary and the debt carries over. A completed round waits tRFCpb
 before the next REFpb or RFM.
 
+REFpb alone cannot always keep up. Each REFpb takes its own tRREFD slot and
+each completed round waits tRFCpb, so at a short tREFI the rounds of four SIDs
+can take nearly the whole interval. At tREFI 1,500 CK, for example, about
+1,460 CK of every tREFI on a PC goes to REFpb spacing and round gaps, and a
+SID under steady row-hit traffic falls further behind every tREFI. We
+therefore fall back to REFab in REFpb mode. When the debt of any SID of a PC
+reaches 7 tREFI, every bank of the PC is held, the open banks are precharged
+and a REFab is offered as soon as they are closed. It pays every SID of the PC
+and restarts their rounds, and REFpb resumes with the next REFpb pick.
+
+The threshold of 7 leaves room before the limit of 8. The debt grows only at
+the end of a tREFI, so a SID that has just reached 7 breaks the limit no
+sooner than two tREFI later. In that time the REFab needs only the following:
+
+* two cycles for the hold to reach the queues;
+* closing the last bank opened, which is at most tRAS after its ACT or
+  WL + 2 + tWR after its last write, followed by tRP;
+* the tRFC of a refresh already issued, at most tRFCab;
+* the grant-to-pin delay of 9 CK.
+
+With the standard timing set this is about 48 + 22 + 372 + 9 CK, or some
+450 CK, which is less than one tREFI at any tREFI that covers a tRFCab. The
+second tREFI of the margin covers a reconfiguration hold or a training window
+that delays the REFab. The REFab also waits while some SID of the PC has nine
+payments in its rolling window. That wait ends within one tREFI, and in REFpb
+mode it needs a SID that was itself near 7, because REFpb pulls in no more
+than the rest of one round. Note that at URGENT 8 in REFpb mode every obligation is paid by
+this fallback, because the urgent rounds would start only above it.
+
 The tREFI timer counts the CK that the device spends outside self-refresh.
 Refresh cannot issue during a stay, and the device stops and restarts its own
 count at the CK of SRE and SRX on the pins. The timer therefore counts the

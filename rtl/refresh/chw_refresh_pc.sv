@@ -4,7 +4,8 @@
 // opportunistic work on idle banks. Ledgers and counters follow the registered
 // grant broadcast, so a command from any source is counted once. In
 // power-down we let the debt grow to the urgency level and then pay it off
-// with REFab in either mode, so that one wake serves several tREFI.
+// with REFab in either mode, so that one wake serves several tREFI. REFpb
+// rounds that fall behind to seven tREFI are paid with REFab as well.
 module chw_refresh_pc
   import chw_pkg::*;
   import chw_refresh_pkg::*;
@@ -169,6 +170,7 @@ module chw_refresh_pc
   logic [NUM_SIDS-1:0] sid_owed;
   logic [NUM_SIDS-1:0] sid_can_pay;
   logic [NUM_SIDS-1:0] sid_urgent;
+  logic [NUM_SIDS-1:0] sid_fallback;
   logic [NUM_SIDS-1:0] sid_round_wanted;
   logic [NUM_SIDS-1:0][BANKS_PER_SID-1:0] sid_idle_banks;
   logic [NUM_SIDS-1:0][BANKS_PER_SID-1:0] sid_closed_banks;
@@ -183,6 +185,7 @@ module chw_refresh_pc
     assign sid_owed[sid] = (sid_debt[sid] >= DEBT_OWED);
     assign sid_can_pay[sid] = (sid_debt[sid] >= DEBT_PAY_FLOOR) && !sid_window_full[sid];
     assign sid_urgent[sid] = sid_owed[sid] && (sid_debt[sid] >= urgent_debt);
+    assign sid_fallback[sid] = (sid_debt[sid] >= debt_t'(DEBT_FALLBACK));
     assign sid_round_wanted[sid] = (sid_owed[sid] || (sid_round_mask[sid] != '0)) &&
         !sid_window_full[sid];
     assign sid_remaining_banks[sid] = ~sid_round_mask[sid];
@@ -204,7 +207,17 @@ module chw_refresh_pc
   assign all_idle = (busy_banks == '0);
   assign rfm_enabled = raa_count_enable && rfm_recognized;
   assign raa_ref_need = raa_count_enable && !rfm_recognized && (raa_at_mmt != '0);
-  assign hold_all = refab_allowed && ((!per_bank && (sid_urgent != '0)) || raa_ref_need);
+
+  // REFpb fallback
+  // At a short tREFI the REFpb spacing and the round gaps can take nearly
+  // every CK of a tREFI, and a SID under steady traffic then never catches
+  // up. A SID that reaches the fallback debt holds every bank of the PC for
+  // one REFab, which pays every SID and restarts the rounds.
+  logic refpb_fallback;
+
+  assign refpb_fallback = per_bank && (sid_fallback != '0);
+  assign hold_all = refab_allowed &&
+      ((!per_bank && (sid_urgent != '0)) || refpb_fallback || raa_ref_need);
 
   // Timers in CK: tRFCpb after a completed round, and the tRFC of our own
   // last command for the idle report. Both add the grant-to-pin margin.
@@ -352,7 +365,7 @@ module chw_refresh_pc
   logic urgent_next;
 
   assign pick_allowed = refresh_enable && !self_refresh && !recfg_hold && !grant_pending_q &&
-      (!power_down || (sid_urgent != '0));
+      (!power_down || (sid_urgent != '0) || refpb_fallback);
 
   always_comb begin
     cand_pick   = '0;

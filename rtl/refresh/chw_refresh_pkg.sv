@@ -8,9 +8,14 @@ package chw_refresh_pkg;
   localparam int POSTPONE_LIMIT = 8;
   localparam int PULL_IN_LIMIT = 8;
   localparam int WINDOW_LIMIT = 9;
+
+  // REFpb mode falls back to REFab at this debt, in tREFI, leaving two tREFI
+  // before the postponement limit is broken
+  localparam int FALLBACK_LIMIT = POSTPONE_LIMIT - 1;
   localparam int DEBT_BITS = 10;
   localparam int DEBT_MAX = POSTPONE_LIMIT * REFS_PER_ROUND;
   localparam int DEBT_MIN = -PULL_IN_LIMIT * REFS_PER_ROUND;
+  localparam int DEBT_FALLBACK = FALLBACK_LIMIT * REFS_PER_ROUND;
   localparam int DEBT_SATURATE = 255;
 
   // Time stamps in CK for the rolling tREFI window

@@ -17,6 +17,8 @@ module chw_refresh_checker
     input logic                                      per_bank,
     input logic                                      catch_up,
     input logic                                      hold_all,
+    input logic                                      refpb_fallback,
+    input logic                                      refab_allowed,
     input logic                                      recfg_drain,
     input logic           [      NUM_SIDS-1:0]       sid_urgent,
     input refresh_grant_t                            row_grant,
@@ -24,6 +26,7 @@ module chw_refresh_checker
     input row_cand_t                                 refresh_cand,
     input logic                                      pc_idle,
     input logic           [     NUM_BANKS-1:0]       act_block,
+    input logic           [     NUM_BANKS-1:0]       bank_hold,
     input debt_t          [      NUM_SIDS-1:0]       sid_debt,
     input logic           [      NUM_SIDS-1:0][15:0] sid_round_mask,
     input logic           [      NUM_SIDS-1:0]       sid_round_complete,
@@ -69,11 +72,12 @@ module chw_refresh_checker
       !refresh_enable || self_refresh
   ) |-> !refresh_cand.valid);
 
-  // Power-down: nothing until a SID is urgent, and REFab in REFpb mode only
-  // to catch up, for RAA or in a drain
+  // Power-down: nothing until a SID is urgent or at the fallback debt, and
+  // REFab in REFpb mode only to catch up, as the fallback, for RAA or in a
+  // drain
   a_power_down_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      power_down && (sid_urgent == '0) |=> !refresh_cand.valid)
+      power_down && (sid_urgent == '0) && !refpb_fallback |=> !refresh_cand.valid)
   else $error("refresh candidate in power-down below the urgency level");
 
   a_refab_in_refpb_mode :
@@ -81,6 +85,17 @@ module chw_refresh_checker
       per_bank && !catch_up && !hold_all && !recfg_drain
       |=> !(refresh_cand.valid && refresh_cand.req.cmd == ROW_REFAB))
   else $error("REFab offered in REFpb mode outside a catch-up");
+
+  // REFpb fallback holds the whole PC
+  a_fallback_holds_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh_enable && !self_refresh && !recfg_hold && refpb_fallback && refab_allowed
+      |=> (bank_hold == '1))
+  else $error("REFpb fallback without every bank held");
+
+  c_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      refpb_fallback && refresh_grant && refresh_cand.req.cmd == ROW_REFAB);
 
   a_idle_no_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) pc_idle |-> !refresh_cand.valid);
@@ -123,6 +138,8 @@ bind chw_refresh_pc chw_refresh_checker #(
     .per_bank          (per_bank),
     .catch_up          (catch_up),
     .hold_all          (hold_all),
+    .refpb_fallback    (refpb_fallback),
+    .refab_allowed     (refab_allowed),
     .recfg_drain       (recfg_drain),
     .sid_urgent        (sid_urgent),
     .row_grant         (row_grant),
@@ -130,6 +147,7 @@ bind chw_refresh_pc chw_refresh_checker #(
     .refresh_cand      (refresh_cand),
     .pc_idle           (pc_idle),
     .act_block         (act_block),
+    .bank_hold         (bank_hold),
     .sid_debt          (sid_debt),
     .sid_round_mask    (sid_round_mask),
     .sid_round_complete(sid_round_complete),

@@ -88,6 +88,7 @@ module tb_refresh
   bit busy_sid0 = 0;
   bit saturate = 0;
   int hot_banks = 0;  // 0 = ACTs to any bank, else to the first hot_banks banks
+  int refpb_gap = 0;  // cycles from one REFpb to the next on a PC, as tRREFD spaces them
 
   // ---------------------------------------------------------------------------
   // Command-path stand-in state
@@ -96,6 +97,7 @@ module tb_refresh
   longint bank_ready[2][NUM_BANKS];  // tRP and tRFCpb
   longint bank_act_ready[2][NUM_BANKS];  // tRC
   longint pc_ready[2];  // tRFCab
+  longint refpb_ready[2];  // REFpb spacing
   row_grant_t row_grant_next[2];
 
   // ---------------------------------------------------------------------------
@@ -274,6 +276,7 @@ module tb_refresh
   function automatic bit refresh_legal(int pc, row_req_t req);
     int bank = int'(req.bank);
     if (req.cmd == ROW_REFAB || req.cmd == ROW_RFMAB) return all_closed_ready(pc);
+    if (req.cmd == ROW_REFPB && refpb_ready[pc] > cycle) return 0;
     return pc_ready[pc] <= cycle && !bank_open_state[pc][bank] && bank_ready[pc][bank] <= cycle;
   endfunction
 
@@ -293,6 +296,7 @@ module tb_refresh
         ROW_REFAB, ROW_RFMAB: pc_ready[pc] = cycle + RFCAB_CK / 3 + 1;
         default: bank_ready[pc][bank] = cycle + RFCPB_CK / 3 + 1;
       endcase
+      if (grant.req.cmd == ROW_REFPB) refpb_ready[pc] = cycle + refpb_gap;
     end else begin
       // Precharge a held bank, or close a bank now and then
       for (int b = 0; b < NUM_BANKS && !grant.valid; b++) begin
@@ -567,6 +571,7 @@ module tb_refresh
       pack_refresh_grant[pc] = 1'b0;
       row_grant_next[pc] = '0;
       pc_ready[pc] = 0;
+      refpb_ready[pc] = 0;
       ref_round_done_ck[pc] = -1000000;
       for (int b = 0; b < NUM_BANKS; b++) begin
         bank_open_state[pc][b] = 0;
@@ -658,6 +663,33 @@ module tb_refresh
         run(14 * REFI_CK / 3);
         check(rounds_sid0 >= ticks - 8, $sformatf(
               "busy SID refreshed (%0d rounds, %0d tREFI)", rounds_sid0, ticks));
+      end
+
+      // REFpb that cannot keep up: the rounds of every SID take more than a
+      // tREFI, and hot banks under steady traffic at URGENT 1, as at a short
+      // tREFI at the top level. The fallback REFab keeps the debt at 7.
+      "refpb_fallback": begin
+        automatic int refab_before;
+        cfg_refresh.per_bank = 1'b1;
+        cfg_refresh.urgent_level = 1;
+        refpb_gap = 2 * REFI_CK / 3 / (16 * NUM_SIDS);
+        hot_banks = 4;
+        act_percent = 90;
+        close_percent = 1;
+        demand_percent = 80;
+        run(20 * REFI_CK / 3);
+        check(refab_count > 0, $sformatf("REFab in REFpb mode (%0d)", refab_count));
+        check(max_debt == 112, $sformatf("debt held at the fallback level (max %0d)", max_debt));
+        refab_before = refab_count;
+        refpb_gap = 0;
+        hot_banks = 0;
+        act_percent = 30;
+        close_percent = 5;
+        run(4 * REFI_CK / 3);
+        wait_refresh_quiet(4 * REFI_CK);
+        check(largest_ref_debt() < 112, $sformatf("REFpb caught up (debt %0d)", largest_ref_debt()));
+        $display("fallback REFab %0d, after the spacing was lifted %0d", refab_before,
+                 refab_count - refab_before);
       end
 
       // RAA reaching RAAIMT and RAAMMT, RFMpb in traffic and RFMab in the drain
