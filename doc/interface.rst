@@ -436,6 +436,36 @@ The standard timing set for tCK 0.7 ns is the reset value of the registers:
      - bank group
      - BA3, BA2
 
+Refresh obligations
+-------------------
+
+Every SID of a PC owes one REFab equivalent per tREFI, counted in the CK that
+the device spends outside self-refresh and starting when refresh is enabled
+after initialization. A REFab pays one for every SID of its PC, and a REFpb
+pays for its SID only with the REFpb that completes the round of 16 banks. No
+SID ever has more than 8 postponed or 8 pulled in, and at most 9 are paid for
+a SID in any rolling tREFI. In REFpb mode a REFab also appears on the pins
+whenever a SID falls 7 tREFI behind, and in the catch-up after power-down or
+self-refresh.
+
+A committed change of tREFI keeps the CK counted since the last charge. The
+next charge comes when that count reaches the new tREFI, and the later ones
+every new tREFI. A count that already holds one or more new tREFI at the
+commit is charged once in each cycle after the commit, until the count is
+below the new tREFI. The following examples start 4,000 CK after a charge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Charges
+   * - tREFI 5,571 to 1,500 CK
+     - two in the two cycles after the commit, then about 1,000 CK of the
+       count is left, so the next comes about 500 CK later and then every
+       1,500 CK
+   * - tREFI 5,571 to 8,000 CK
+     - the next 4,000 CK after the commit, then every 8,000 CK
+
 Data on the pins
 ----------------
 

@@ -39,6 +39,13 @@
 //   the stored data. Refresh obligations start one tREFI after RESET_n rises
 //   and stop during self-refresh. A self-refresh of at least tRAASRF clears
 //   RAA.
+// - A new tREFI keeps the time since the last charge, as the interface
+//   document gives it for a commit, and any whole new tREFI that this time
+//   already holds is charged at once. The testbench passes the timing just
+//   before it requests the update, so the model takes the change up to one
+//   update ahead of the commit. A shorter tREFI is then charged slightly
+//   early. A longer one misses a charge that the old tREFI places inside
+//   the update, so the model lags by one obligation until its next charge.
 // - A rolling tREFI holds the refreshes paid at halves in (now - tREFI, now].
 // - MRS and SRE need every bank of both PCs idle, with tRP, tRFCab and tRFCpb
 //   over. PDE needs no idle bank. WDQS-to-CK mode takes REF, RFM, NOPs and MRS.
@@ -672,7 +679,7 @@ module hbm3_channel_model
   function automatic void set_config(model_cfg_t config_value);
     cfg = config_value;
     timing.t = cfg.timing;
-    ledger.refi_halves = 2 * longint'(cfg.timing.refi);
+    ledger.set_refi(HALVES_PER_CYCLE * frame, int'(cfg.timing.refi));
     storage.random_init = cfg.random_init;
     storage.seed = cfg.seed;
   endfunction

@@ -19,6 +19,7 @@ package hbm3_refresh_pkg;
     longint round_done_half[MAX_PCS];
 
     longint refi_halves;
+    longint last_accrual;
     longint next_accrual;
     longint frozen_remaining;
     bit frozen;
@@ -33,6 +34,7 @@ package hbm3_refresh_pkg;
 
     function void reset(longint now, int refi_ck);
       refi_halves = 2 * longint'(refi_ck);
+      last_accrual = now;
       next_accrual = now + refi_halves;
       frozen = 1'b0;
       frozen_remaining = 0;
@@ -59,8 +61,24 @@ package hbm3_refresh_pkg;
                           "PC%0d SID%0d has %0d refreshes postponed", pc, sid, debt[pc][sid]));
           end
         end
+        last_accrual = next_accrual;
         next_accrual += refi_halves;
       end
+    endfunction
+
+    // A new tREFI counts from the last charge, as the interface document
+    // gives it. Charges that the time since then already holds are made in the
+    // next advance. In self-refresh only the time outside the stay counts.
+    function void set_refi(longint now, int refi_ck);
+      longint halves = 2 * longint'(refi_ck);
+      if (halves == refi_halves) return;
+      if (frozen) begin
+        frozen_remaining += halves - refi_halves;
+      end else begin
+        advance(now);
+        next_accrual = last_accrual + halves;
+      end
+      refi_halves = halves;
     endfunction
 
     function void freeze(longint now);
@@ -72,6 +90,7 @@ package hbm3_refresh_pkg;
     function void thaw(longint now);
       if (!frozen) return;
       next_accrual = now + frozen_remaining;
+      last_accrual = next_accrual - refi_halves;
       frozen = 1'b0;
     endfunction
 

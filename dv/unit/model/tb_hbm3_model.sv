@@ -145,6 +145,16 @@ module tb_hbm3_model #(
     end
   endfunction
 
+  // Same debt on every SID of both PCs
+  function automatic void expect_debt(int debt, string when);
+    for (int pc = 0; pc < 2; pc++)
+    for (int sid = 0; sid < (1 << SID_BITS); sid++)
+    if (u_model.refresh_debt(pc, sid) != debt)
+      fail($sformatf(
+           "PC%0d SID%0d debt %0d %s, expected %0d", pc, sid, u_model.refresh_debt(pc, sid), when, debt
+           ));
+  endfunction
+
   function automatic logic [255:0] random_burst();
     logic [255:0] value;
     for (int i = 0; i < 8; i++) value[32*i+:32] = $urandom();
@@ -901,6 +911,45 @@ module tb_hbm3_model #(
         frames.mrs(b + 100, 8, 8'h10);
         run_out();
         if (u_model.raa_count(0, 3) != 1) fail("RAA of PC0 bank 3 should stay 1");
+      end
+      "refi_shorter": begin
+        // tREFI cut from 5571 to 1500 CK at CK 4000 with no refresh: the
+        // 3,988 CK since reset hold two new tREFI at once, and the ninth
+        // charge comes at CK 12 + 9 x 1500
+        expect_kind(V_REF_POSTPONED, 4 * 2);
+        run_to_ck(4000);
+        t.refi = 1500;
+        u_model.set_timing(t);
+        run_to_ck(4010);
+        expect_debt(2, "after the change");
+        run_to_ck(4520);
+        expect_debt(3, "one new tREFI after the second charge");
+        run_to_ck(13500);
+        expect_debt(8, "before the ninth charge");
+        if (u_model.violation_count(V_REF_POSTPONED) != 0) fail("postponement flagged early");
+        run_to_ck(13530);
+        expect_debt(9, "after the ninth charge");
+      end
+      "refi_longer": begin
+        // tREFI raised from 1000 to 3000 CK at CK 2500, after the charges at
+        // CK 1012 and 2012: the next comes at 5012, not on the old 3012, and
+        // the ninth at 23012
+        expect_kind(V_REF_POSTPONED, 4 * 2);
+        t.refi = 1000;
+        u_model.set_timing(t);
+        run_to_ck(2500);
+        expect_debt(2, "before the change");
+        t.refi = 3000;
+        u_model.set_timing(t);
+        run_to_ck(5000);
+        expect_debt(2, "before the first new tREFI ends");
+        run_to_ck(5020);
+        expect_debt(3, "one new tREFI after the last charge");
+        run_to_ck(23000);
+        expect_debt(8, "before the ninth charge");
+        if (u_model.violation_count(V_REF_POSTPONED) != 0) fail("postponement flagged early");
+        run_to_ck(23030);
+        expect_debt(9, "after the ninth charge");
       end
       default: $fatal(1, "unknown refresh rule %s", rule);
     endcase
