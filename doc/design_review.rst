@@ -410,3 +410,25 @@ grant out of the refresh and power-state picks were reviewed in the same way.
      - Both units pick without the grant, and the grant only selects between that pick and no candidate (the refresh unit) or between the two possible next steps (the power unit).
      - every ``pwr_*``, ``refresh_*`` and ``top_pwr_*`` test; synthesis not rerun
 
+
+Refresh at a short tREFI
+------------------------
+
+A top-level run at a short tREFI showed that REFpb rounds alone can fall
+behind for good. The row gives that case and the fallback to REFab that
+fixes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Large build, REFpb mode, tREFI 1,500 CK, URGENT 1, a row-hit stream on one bank per port: REFpb spacing and round gaps take about 1,460 CK of every tREFI on a PC, and the debt of SID 3 reaches 9 and 10 on every channel.
+     - high
+     - A SID whose debt reaches 7 tREFI in REFpb mode holds every bank of its PC for one REFab, which pays every SID and restarts the rounds. The margin of two tREFI covers closing the banks, a tRFCab in flight and a reconfiguration hold.
+     - ``refresh_refpb_fallback*`` (fails without the fallback); ``sched_conflict_refpb_refi_large`` (no refresh violation, but still marked xfail for its read-wait bound and a queue check at the release of a hold)
