@@ -76,7 +76,7 @@ Test levels
      - every single-pin error and 600 double errors against reedsolo, WL and RL placement at many values, DBIac and its resets, DPAR, completion-FIFO pressure, RMW routing
    * - ``refresh.list``
      - ``chw_refresh``, ``chw_recfg``
-     - REFab interrupting a round, mode switches, debt limits, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up, initialization, updates, ARFM change, the training race, reset in an MRS sequence
+     - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up, initialization, updates, ARFM change, the training race, reset in an MRS sequence
    * - ``csr.list``
      - ``chw_csr``
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
@@ -292,6 +292,9 @@ statements for them, ``make coverage`` counts them, because it builds with
      - no
    * - eight REFab postponed, and a ninth in one tREFI refused
      - ``refresh_debt_limits*``, ``top_refresh_debt_*``
+     - no
+   * - REFpb rounds too slow for tREFI, paid with REFab at a debt of 7
+     - ``refresh_refpb_fallback*``, ``sched_conflict_refpb_refi_*``
      - no
    * - ACT blocked at RAAMMT, and RFM sent at each ARFM level
      - ``refresh_raa*``, ``top_raa_rfm_*``

@@ -59,7 +59,8 @@ What is built and runs at the top level in both builds:
   row half-slots with ACT spill, Table 32 pairings, pin encoding from the truth
   tables and APAR on every half-slot.
 - Refresh per SID with REFab and REFpb (switchable at any time), at most 8
-  postponed and 9 per rolling tREFI, RAA counters per bank, RFM and all four
+  postponed and 9 per rolling tREFI, REFab for a SID that REFpb leaves 7
+  tREFI behind, RAA counters per bank, RFM and all four
   ARFM levels, sent only where Table 37 says the device recognizes RFM.
 - Initialization, the only MRS issuer, live timing and MR updates with one-cycle
   commit, and an ARFM level change across all channels; an optional fill of
@@ -154,8 +155,13 @@ a test or a review.
   the readiness scheduler, and the random-read runs of the small build have
   less margin than the large build's (about 92.3% on one port here, and 90.6%
   seen in an earlier run of the same test). A read that conflicts with a
-  stream of row hits under urgent REFpb waits up to about 600 cycles; the
-  specification gives no bound for it.
+  stream of row hits under urgent REFpb waits up to about 600 cycles, and
+  about 740 cycles at tREFI 1,500 CK; the specification gives no bound for it.
+- In the run at tREFI 1,500 CK (`sched_conflict_refpb_refi_large`) the queue
+  checker's `a_pick_not_held` fires once, on a read picked in the first cycle after
+  a refresh hold on its bank was released. The checker takes the hold one cycle
+  longer than the queue does on release; which of the two is meant has not
+  been settled.
 - `make coverage` and `make formal` are not in CI, because together they take
   well over the half hour that CI aims at on this machine. The coverage figure
   above comes from partial runs made before the training and power-state units
