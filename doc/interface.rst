@@ -451,7 +451,7 @@ self-refresh.
 A committed change of tREFI keeps the CK counted since the last charge. The
 next charge comes when that count reaches the new tREFI, and the later ones
 every new tREFI. A count that already holds one or more new tREFI at the
-commit is charged once in each cycle after the commit, until the count is
+commit is charged once in each cycle from the commit on, until the count is
 below the new tREFI. The following examples start 4,000 CK after a charge:
 
 .. list-table::
@@ -460,7 +460,7 @@ below the new tREFI. The following examples start 4,000 CK after a charge:
    * - Change
      - Charges
    * - tREFI 5,571 to 1,500 CK
-     - two in the two cycles after the commit, then about 1,000 CK of the
+     - two in consecutive cycles from the commit, then about 1,000 CK of the
        count is left, so the next comes about 500 CK later and then every
        1,500 CK
    * - tREFI 5,571 to 8,000 CK

@@ -158,10 +158,10 @@ a test or a review.
   stream of row hits under urgent REFpb waits up to about 600 cycles, and
   about 740 cycles at tREFI 1,500 CK; the specification gives no bound for it.
 - In the run at tREFI 1,500 CK (`sched_conflict_refpb_refi_large`) the queue
-  checker's `a_pick_not_held` fires once, on a read picked in the first cycle after
-  a refresh hold on its bank was released. The checker takes the hold one cycle
-  longer than the queue does on release; which of the two is meant has not
-  been settled.
+  checker's `a_pick_not_held` fires once, on a read picked in the first
+  cycle after a refresh hold on its bank was released. The checker takes the
+  hold one cycle longer than the queue does on release; which of the two is
+  meant has not been settled.
 - `make coverage` and `make formal` are not in CI, because together they take
   well over the half hour that CI aims at on this machine. The coverage figure
   above comes from partial runs made before the training and power-state units
