@@ -387,13 +387,15 @@ sooner than two tREFI later. In that time the REFab needs only the following:
 * the grant-to-pin delay of 9 CK.
 
 With the standard timing set this is about 48 + 22 + 372 + 9 CK, or some
-450 CK, which is less than one tREFI at any tREFI that covers a tRFCab. The
-second tREFI of the margin covers a reconfiguration hold or a training window
-that delays the REFab. The REFab also waits while some SID of the PC has nine
+450 CK, well under one tREFI. The limit therefore holds for any tREFI longer
+than this sum, and a shorter tREFI is not guaranteed. The second
+tREFI of the margin covers a reconfiguration hold or a training window that
+delays the REFab. The REFab also waits while some SID of the PC has nine
 payments in its rolling window. That wait ends within one tREFI, and in REFpb
 mode it needs a SID that was itself near 7, because REFpb pulls in no more
-than the rest of one round. Note that at URGENT 8 in REFpb mode every obligation is paid by
-this fallback, because the urgent rounds would start only above it.
+than the rest of one round. Note that at URGENT 8 in REFpb mode every
+obligation is paid by this fallback, because the urgent rounds would start
+only above it.
 
 The tREFI timer counts the CK that the device spends outside self-refresh.
 Refresh cannot issue during a stay, and the device stops and restarts its own
