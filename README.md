@@ -59,7 +59,8 @@ What is built and runs at the top level in both builds:
   row half-slots with ACT spill, Table 32 pairings, pin encoding from the truth
   tables and APAR on every half-slot.
 - Refresh per SID with REFab and REFpb (switchable at any time), at most 8
-  postponed and 9 per rolling tREFI, RAA counters per bank, RFM and all four
+  postponed and 9 per rolling tREFI, REFab for a SID that REFpb leaves 7
+  tREFI behind, RAA counters per bank, RFM and all four
   ARFM levels, sent only where Table 37 says the device recognizes RFM.
 - Initialization, the only MRS issuer, live timing and MR updates with one-cycle
   commit, and an ARFM level change across all channels; an optional fill of
@@ -192,6 +193,11 @@ a test or a review.
   given auto-precharge, and a separate PREpb closes the row at the half the
   auto-precharge would have used. The 64 B writes and the reads of the test
   take auto-precharge, and every next ACT follows at the earliest legal half.
+- In the run at tREFI 1,500 CK (`sched_conflict_refpb_refi_large`) the queue
+  checker's `a_pick_not_held` fires once, on a read picked in the first
+  cycle after a refresh hold on its bank was released. The checker takes the
+  hold one cycle longer than the queue does on release; which of the two is
+  meant has not been settled.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
   proved equivalent by eqy. Row 26 has not been tried again with an
