@@ -54,17 +54,20 @@ What is built and runs at the top level in both builds:
   bursts per cycle, open-page policy with auto-precharge on known conflicts,
   and the precharge interlock.
 - A command path that keeps every timer in half-CK units (tRAS, tRTP, tWR and
-  tRP rounded as the HBM3 operations chapter requires), a rolling tFAW window,
+  tRP rounded as the HBM3 operations chapter requires) and its expiry masks in
+  registers one cycle ahead, so the grant stage reads only registers; a
+  rolling tFAW window,
   programmable bank-group bits, tRREFD across PCs, static column slots, shared
   row half-slots with ACT spill, Table 32 pairings, pin encoding from the truth
   tables and APAR on every half-slot.
 - Refresh per SID with REFab and REFpb (switchable at any time), at most 8
   postponed and 9 per rolling tREFI, REFab for a SID that REFpb leaves 7
-  tREFI behind, RAA counters per bank, RFM and all four
-  ARFM levels, sent only where Table 37 says the device recognizes RFM.
+  tREFI behind, RAA counters per bank, RFM and all four ARFM levels, sent only
+  where Table 37 says the device recognizes RFM.
 - Initialization, the only MRS issuer, live timing and MR updates with one-cycle
-  commit, and an ARFM level change across all channels; an optional fill of
-  the configured capacity with valid codewords.
+  commit (delayed by the new tRC or tFAW when an update raises either), and an
+  ARFM level change across all channels; an optional fill of the configured
+  capacity with valid codewords.
 - Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single
   failed pin and returning uncorrectable data poisoned; write DBIac, read DBI
   decode with a mirror of the device state, DPAR, SEV logging.
@@ -75,16 +78,19 @@ What is built and runs at the top level in both builds:
 - WDQS-to-CK alignment per channel (register request or at initialization):
   MR8 WDQS2CK through the reconfiguration sequencer, only REF, RFM, NOPs and
   MRS in the mode, free-running WDQS in whole cycles, a DERR majority filter
-  per step and the Early-to-Late edge per PC.
+  per step and the Early-to-Late edge per PC, found from any start code.
 - Per-group deskew of T0 to T5 per PC, one direction at a time (coarse grid,
-  write sweep, read sweep, eye centres), in bounded windows on a reserved row
+  write sweep, read sweep, eye centres), with read and write DBI on or off
+  (a pattern that toggles every DQ and DBI pin under DBIac, and two passes per
+  direction with DBI on), in bounded windows on a reserved row
   that hold only that PC's traffic, on request, at initialization and
   periodically under traffic. Failures keep the old codes, log the event and
   raise the interrupt.
 - Power-down after an idle time and self-refresh by request or a longer idle
   time, with banks closed first, minimum stays, parity-valid NOPs through tXP
-  and tXS, refresh debt frozen across self-refresh and the RAA counters
-  cleared after a stay of at least tRAASRF.
+  and tXS, refresh allowed to fall behind in power-down and paid in one wake,
+  self-refresh stays counted to the CK, and the RAA counters cleared after a
+  stay of at least tRAASRF.
 
 ## Running
 
@@ -101,9 +107,9 @@ What is built and runs at the top level in both builds:
 | `make pnr` | layout of each unit of the small build at both corners, equivalence of each routed netlist, and the gate-level tests (`make pnr-UNIT`, `make gatelevel`); outside CI, see `doc/verification.rst` |
 
 CI runs `.ci/run`, which installs what it needs and runs lint, test, elab,
-coverage, formal and mutants side by side in one job slot per core, printing
-each step's wall time. The tools behind these targets and their versions are
-in `tools/README.rst`.
+formal and mutants side by side in one job slot per core, printing each
+step's wall time. It skips coverage, with the reason in the known issues. The
+tools behind these targets and their versions are in `tools/README.rst`.
 
 ## Measured results
 
