@@ -28,7 +28,9 @@
 //   violation and changes nothing. MMT is checked only where RFM is recognized.
 // - A deskew group whose code lies off its eye has its pins inverted, or,
 //   after set_write_eye_stuck, an off-eye write stores them low, so that a
-//   write and a read both off their eyes do not pass. Groups follow Tables 38
+//   write and a read both off their eyes do not pass. After
+//   set_read_eye_stuck an off-eye read is received low, because with read
+//   DBI on a byte whose pins are all inverted still decodes right. Groups follow Tables 38
 //   and 39, with ECC in T0, DPAR in T1, DBI in T2 and T5 and, on reads, SEV
 //   in T3. A DBI pin given its own eye (set_dbi_eye) follows that eye at its
 //   group's codes instead of the group's eye.
@@ -69,6 +71,8 @@
 //   set_read_eye(pc, group, low, high), set_write_eye(pc, group, low, high)
 //   set_write_eye_stuck(bit)        off-eye writes store the group's pins low
 //                                   instead of inverted
+//   set_read_eye_stuck(bit)         off-eye reads are received low instead of
+//                                   inverted
 //   wdqs_count_clear(), wdqs_pulse_count(pc), wdqs_stray_count(pc),
 //   wdqs_split_count(pc), wdqs_first_run(pc), wdqs_last_run(pc)
 //   inject_read_pin(pc, pin, mode, bursts)  pin 0..31 DQ, 32..33 ECC
@@ -761,6 +765,10 @@ module hbm3_channel_model
 
   function automatic void set_write_eye_stuck(bit stuck);
     data_bus.write_eye_stuck = stuck;
+  endfunction
+
+  function automatic void set_read_eye_stuck(bit stuck);
+    data_bus.read_eye_stuck = stuck;
   endfunction
 
   function automatic void wdqs_count_clear();

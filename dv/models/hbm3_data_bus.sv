@@ -82,6 +82,10 @@ package hbm3_data_pkg;
     // Off-eye writes store the group's pins low instead of inverted, so a
     // write and a read both off their eyes do not cancel
     bit write_eye_stuck;
+    // Off-eye reads are received low instead of inverted. With read DBI on,
+    // a byte whose DQ and DBI pins are all inverted decodes to the right
+    // data, so inversion would let an off-eye read pass.
+    bit read_eye_stuck;
     // A DBI pin with an eye of its own, at the codes of its group
     logic [DBI_BITS-1:0] dbi_eye_set[MAX_PCS];
     int dbi_write_eye_low[MAX_PCS][DBI_BITS];
@@ -101,6 +105,7 @@ package hbm3_data_pkg;
       report = sink;
       storage = memory;
       write_eye_stuck = 1'b0;
+      read_eye_stuck = 1'b0;
       for (int pc = 0; pc < MAX_PCS; pc++) begin
         dbi_eye_set[pc] = '0;
         for (int group = 0; group < DESKEW_GROUPS; group++) begin
@@ -193,8 +198,10 @@ package hbm3_data_pkg;
       return code < low || code > high;
     endfunction
 
-    // Pins of every group whose code lies off its eye are inverted
+    // Pins of every group whose code lies off its eye are inverted, or
+    // received low in the stuck mode of their direction
     function ui_pins_t skew(ui_pins_t pins, int pc, phy_delay_t delay, bit write);
+      bit stuck = write ? write_eye_stuck : read_eye_stuck;
       for (int group = 0; group < DESKEW_GROUPS; group++) begin
         logic [DBI_BITS-1:0] dbi_pins = GROUP_DBI[group] & ~dbi_eye_set[pc];
         bit bad = write ? off_eye(
@@ -208,15 +215,16 @@ package hbm3_data_pkg;
           lane_bad = write ? off_eye(delay.wr_code[group], dbi_write_eye_low[pc][lane],
                                      dbi_write_eye_high[pc][lane]) : off_eye(
               delay.rd_code[group], dbi_read_eye_low[pc][lane], dbi_read_eye_high[pc][lane]);
-          if (lane_bad && write && write_eye_stuck) pins.dbi[lane] = 1'b0;
+          if (lane_bad && stuck) pins.dbi[lane] = 1'b0;
           else if (lane_bad) pins.dbi[lane] = ~pins.dbi[lane];
         end
         if (!bad) continue;
-        if (write && write_eye_stuck) begin
+        if (stuck) begin
           pins.dq &= ~GROUP_DQ[group];
           pins.ecc &= ~GROUP_ECC[group];
           pins.dbi &= ~dbi_pins;
           pins.dpar &= ~GROUP_DPAR[group];
+          if (!write && GROUP_SEV[group]) pins.sev = '0;
           continue;
         end
         pins.dq ^= GROUP_DQ[group];

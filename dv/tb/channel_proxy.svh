@@ -40,6 +40,7 @@ virtual class channel_proxy;
   pure virtual function void set_read_eye(int pc, int group, int low, int high);
   pure virtual function void set_write_eye(int pc, int group, int low, int high);
   pure virtual function void set_write_eye_stuck(bit stuck);
+  pure virtual function void set_read_eye_stuck(bit stuck);
   pure virtual function void wdqs_count_clear();
   pure virtual function longint wdqs_pulse_count(int pc);
   pure virtual function longint wdqs_stray_count(int pc);

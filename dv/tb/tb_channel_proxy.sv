@@ -127,6 +127,10 @@ module tb_channel_proxy
       u_model.set_write_eye_stuck(stuck);
     endfunction
 
+    function void set_read_eye_stuck(bit stuck);
+      u_model.set_read_eye_stuck(stuck);
+    endfunction
+
     function void wdqs_count_clear();
       u_model.wdqs_count_clear();
     endfunction

@@ -1096,6 +1096,89 @@ module tb_hbm3_model #(
       fail("write inside its eye stored wrong data");
   endtask
 
+  // Off-eye reads received low with read DBI on: every group off its eye,
+  // then T2 with the DBI2 pin, then DBI2 alone off an eye of its own. The device
+  // still drives DBIac pins, which we mirror from the MRS reset.
+  task automatic case_deskew_read_stuck();
+    logic [255:0] data[3];
+    logic [15:0] ecc[3];
+    longint b = BASE;
+    longint reads[3];
+    logic [31:0] previous;
+    logic [3:0] previous_dbi;
+    phy_delay_t delay = '0;
+    logic [31:0] low_dq[3];
+    logic [3:0] low_dbi[3];
+    logic [1:0] low_ecc[3];
+    foreach (data[i]) begin
+      data[i] = random_burst();
+      ecc[i]  = 16'($urandom());
+      u_model.backdoor_write(0, 1, 9, i, make_burst(data[i], ecc[i]));
+    end
+    u_model.set_read_eye_stuck(1'b1);
+    for (int group = 0; group < 6; group++) u_model.set_read_eye(0, group, 40, 90);
+    u_model.set_dbi_eye(0, 2, 0, 255, 70, 90);
+    reads = '{b + 40, b + 80, b + 120};
+
+    // Pins each read should lose
+    low_dq  = '{32'hFFFF_FFFF, 32'h0000_E0E0, 32'h0};
+    low_dbi = '{4'b1111, 4'b0111, 4'b0100};
+    low_ecc = '{2'b11, 2'b00, 2'b00};
+    foreach (delay.rd_code[group]) delay.rd_code[group] = 30;
+    delay_plan[0][0] = delay;
+    foreach (delay.rd_code[group]) delay.rd_code[group] = 60;
+    delay.rd_code[2] = 30;
+    delay_plan[0][(b+65)/3] = delay;
+    delay.rd_code[2] = 60;
+    delay_plan[0][(b+105)/3] = delay;
+
+    frames.mrs(b, 0, 8'h01);
+    frames.act(b + 20, 0, 1, 9);
+    foreach (reads[i]) frames.rd(reads[i], 0, 1, i);
+    frames.pre(2 * (b + 140), 0, 1);
+    run_out();
+
+    previous = '0;
+    previous_dbi = '0;
+    foreach (reads[i]) begin
+      longint start = read_start(reads[i]);
+      for (int ui = 0; ui < 8; ui++) begin
+        logic [31:0] pins = data[i][32*ui+:32];
+        logic [3:0] dbi = '0;
+        logic [1:0] ecc_pins = ecc[i][2*ui+:2];
+        for (int lane = 0; lane < 4; lane++) begin
+          int changes = $countones(pins[8*lane+:8] ^ previous[8*lane+:8]);
+          if (changes > 4 || (changes == 4 && previous_dbi[lane])) begin
+            dbi[lane] = 1'b1;
+            pins[8*lane+:8] = ~pins[8*lane+:8];
+          end
+        end
+        previous = pins;
+        previous_dbi = dbi;
+        if (!received[0].exists(start + ui)) begin
+          fail($sformatf("read %0d UI %0d not received", i, start + ui));
+          continue;
+        end
+        if (received[0][start+ui].dq !== (pins & ~low_dq[i]) ||
+            received[0][start+ui].dbi !== (dbi & ~low_dbi[i]) ||
+            received[0][start+ui].ecc !== (ecc_pins & ~low_ecc[i]))
+          fail($sformatf(
+               "read %0d UI %0d: pins %h DBI %b ECC %b, want %h DBI %b ECC %b",
+               i,
+               ui,
+               received[0][start+ui].dq,
+               received[0][start+ui].dbi,
+               received[0][start+ui].ecc,
+               pins & ~low_dq[i],
+               dbi & ~low_dbi[i],
+               ecc_pins & ~low_ecc[i]
+               ));
+      end
+    end
+    if (received_data(0, read_start(reads[0]), 1'b1) === data[0])
+      fail("every group off its eye, and DBI decode still gives the stored data");
+  endtask
+
   // Phase detector sweep in WDQS-to-CK mode, one code per frame
   task automatic case_derr_wdqs();
     localparam int STEPS = 26;
@@ -1286,6 +1369,7 @@ module tb_hbm3_model #(
       "parity_txs": case_ca_parity("txs");
       "inject": case_inject();
       "deskew": case_deskew();
+      "deskew_read_stuck": case_deskew_read_stuck();
       "derr_wdqs": case_derr_wdqs();
       "storage_init": case_storage_init();
       "legal_small": case_legal_small();
