@@ -63,8 +63,9 @@ typedef struct {
 
 longint train_worst_debt;
 
-// Write DBI is on, so the stored pattern is left to the sweep
+// DBI of the sweep in each direction, for our own sweep
 bit deskew_write_dbi;
+bit deskew_read_dbi;
 
 // Phase detector of the channel models: codes per half CK (0 for a single
 // edge), and how far a trained code may lie from our own sweep's code
@@ -113,8 +114,37 @@ function automatic bit eye_pass(group_eye_t eye, int write_code, int read_code);
       read_code >= eye.read_low && read_code <= eye.read_high;
 endfunction
 
+// Groups that pass one window at these codes. With DBI on in a direction a
+// group also needs the DBI pins of its bytes, which take the codes of T2
+// (DBI0 and DBI1) or T5 (DBI2 and DBI3). A DBI pin received wrong inverts
+// every group of its byte in that UI.
+function automatic logic [DESKEW_GROUPS-1:0] deskew_passing(group_eye_t eyes[DESKEW_GROUPS],
+                                                            int write_code[DESKEW_GROUPS],
+                                                            int read_code[DESKEW_GROUPS]);
+  logic [DESKEW_GROUPS-1:0] passing;
+  bit dbi_right[2];
+  for (int half = 0; half < 2; half++) begin
+    int dbi_group;
+    dbi_group = 3 * half + 2;
+    dbi_right[half] = 1;
+    if (deskew_write_dbi && (write_code[dbi_group] < eyes[dbi_group].write_low ||
+                             write_code[dbi_group] > eyes[dbi_group].write_high))
+      dbi_right[half] = 0;
+    if (deskew_read_dbi && (read_code[dbi_group] < eyes[dbi_group].read_low ||
+                            read_code[dbi_group] > eyes[dbi_group].read_high))
+      dbi_right[half] = 0;
+  end
+  for (int g = 0; g < DESKEW_GROUPS; g++)
+  passing[g] = eye_pass(eyes[g], write_code[g], read_code[g]) && dbi_right[g/3];
+  return passing;
+endfunction
+
 // Passing pair from the current codes or the coarse grid, then the write
-// sweep at the pair's read code, then the read sweep at the write centre
+// sweep at the pair's read code, then the read sweep at the write centre.
+// With DBI on in a direction its sweep takes two passes over the range,
+// T0, T1, T3 and T4 first and then T2 and T5, while the groups not swept
+// hold the codes of their pairs, or their start codes without a pair or a
+// write centre (specification, Training, Deskew sweep).
 function automatic deskew_result_t deskew_expected(group_eye_t eyes[DESKEW_GROUPS],
                                                    int start_write[DESKEW_GROUPS],
                                                    int start_read[DESKEW_GROUPS],
@@ -123,28 +153,36 @@ function automatic deskew_result_t deskew_expected(group_eye_t eyes[DESKEW_GROUP
   int pair_write[DESKEW_GROUPS];
   int pair_read[DESKEW_GROUPS];
   bit paired[DESKEW_GROUPS];
-  bit all_pass;
+  bit centred[DESKEW_GROUPS];
+  int first[DESKEW_GROUPS];
+  int last[DESKEW_GROUPS];
+  int write_code[DESKEW_GROUPS];
+  int read_code[DESKEW_GROUPS];
+  logic [DESKEW_GROUPS-1:0] passing;
+  logic [DESKEW_GROUPS-1:0] swept[2];
+  int passes;
   bit done;
   if (sweep.step == 0) sweep.step = 1;
   if (sweep.coarse == 0) sweep.coarse = 1;
-  all_pass = 1;
-  for (int g = 0; g < DESKEW_GROUPS; g++)
-  if (!eye_pass(eyes[g], start_write[g], start_read[g])) all_pass = 0;
+  passing = deskew_passing(eyes, start_write, start_read);
   result.windows = 1;
   for (int g = 0; g < DESKEW_GROUPS; g++) begin
-    paired[g] = all_pass;
+    paired[g] = passing == '1;
     pair_write[g] = start_write[g];
     pair_read[g] = start_read[g];
   end
 
   // Coarse grid
-  done = all_pass;
+  done = passing == '1;
   for (int w = sweep.low; w <= sweep.high && !done; w += sweep.coarse) begin
     for (int r = sweep.low; r <= sweep.high && !done; r += sweep.coarse) begin
       result.windows++;
+      write_code = '{default: w};
+      read_code = '{default: r};
+      passing = deskew_passing(eyes, write_code, read_code);
       done = 1;
       for (int g = 0; g < DESKEW_GROUPS; g++) begin
-        if (!paired[g] && eye_pass(eyes[g], w, r)) begin
+        if (!paired[g] && passing[g]) begin
           paired[g] = 1;
           pair_write[g] = w;
           pair_read[g] = r;
@@ -154,43 +192,58 @@ function automatic deskew_result_t deskew_expected(group_eye_t eyes[DESKEW_GROUP
     end
   end
 
-  // Write sweep, then read sweep
-  result.failed = '0;
-  for (int c = sweep.low; c <= sweep.high; c += sweep.step) result.windows += 2;
+  // Write sweep
+  passes = deskew_write_dbi ? 2 : 1;
+  swept = '{deskew_write_dbi ? 6'b011011 : 6'b111111, 6'b100100};
+  foreach (first[g]) first[g] = -1;
+  for (int pass = 0; pass < passes; pass++)
+  for (int c = sweep.low; c <= sweep.high; c += sweep.step) begin
+    result.windows++;
+    for (int g = 0; g < DESKEW_GROUPS; g++) begin
+      write_code[g] = paired[g] ? pair_write[g] : start_write[g];
+      read_code[g]  = paired[g] ? pair_read[g] : start_read[g];
+      if (swept[pass][g]) write_code[g] = c;
+    end
+    passing = deskew_passing(eyes, write_code, read_code);
+    for (int g = 0; g < DESKEW_GROUPS; g++) begin
+      if (!swept[pass][g] || !paired[g] || !passing[g]) continue;
+      if (first[g] < 0) first[g] = c;
+      last[g] = c;
+    end
+  end
   for (int g = 0; g < DESKEW_GROUPS; g++) begin
-    int first;
-    int last;
-    result.write_code[g] = start_write[g];
-    result.read_code[g]  = start_read[g];
-    if (!paired[g]) begin
-      result.failed[g] = 1;
-      continue;
+    centred[g] = first[g] >= 0;
+    result.write_code[g] = centred[g] ? (first[g] + last[g]) >> 1 : start_write[g];
+  end
+
+  // Read sweep
+  passes = deskew_read_dbi ? 2 : 1;
+  swept = '{deskew_read_dbi ? 6'b011011 : 6'b111111, 6'b100100};
+  foreach (first[g]) first[g] = -1;
+  for (int pass = 0; pass < passes; pass++)
+  for (int c = sweep.low; c <= sweep.high; c += sweep.step) begin
+    result.windows++;
+    for (int g = 0; g < DESKEW_GROUPS; g++) begin
+      write_code[g] = result.write_code[g];
+      read_code[g]  = centred[g] ? pair_read[g] : start_read[g];
+      if (swept[pass][g]) read_code[g] = c;
     end
-    first = -1;
-    last  = -1;
-    for (int c = sweep.low; c <= sweep.high; c += sweep.step) begin
-      if (!eye_pass(eyes[g], c, pair_read[g])) continue;
-      if (first < 0) first = c;
-      last = c;
+    passing = deskew_passing(eyes, write_code, read_code);
+    for (int g = 0; g < DESKEW_GROUPS; g++) begin
+      if (!swept[pass][g] || !centred[g] || !passing[g]) continue;
+      if (first[g] < 0) first[g] = c;
+      last[g] = c;
     end
-    if (first < 0) begin
-      result.failed[g] = 1;
-      continue;
-    end
-    result.write_code[g] = (first + last) >> 1;
-    first = -1;
-    last = -1;
-    for (int c = sweep.low; c <= sweep.high; c += sweep.step) begin
-      if (!eye_pass(eyes[g], result.write_code[g], c)) continue;
-      if (first < 0) first = c;
-      last = c;
-    end
-    if (first < 0) begin
+  end
+  result.failed = '0;
+  for (int g = 0; g < DESKEW_GROUPS; g++) begin
+    if (first[g] < 0) begin
       result.failed[g] = 1;
       result.write_code[g] = start_write[g];
-      continue;
+      result.read_code[g] = start_read[g];
+    end else begin
+      result.read_code[g] = (first[g] + last[g]) >> 1;
     end
-    result.read_code[g] = (first + last) >> 1;
   end
   return result;
 endfunction
@@ -1145,7 +1198,7 @@ task automatic deskew_round(bit [31:0] ports, deskew_sweep_t sweep,
               windows.size(),
               want[p].windows
               ));
-    if (want[p].failed == 0 && !deskew_write_dbi) check_pattern_stored(p, TRAIN_ROW, what);
+    if (want[p].failed == 0) check_pattern_stored(p, TRAIN_ROW, what);
     $display("tb_hbmc: %s, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, failed groups %b",
              what, p, windows.size(), longest, shortest_gap, want[p].failed);
   end
@@ -1171,7 +1224,10 @@ task automatic deskew_dbi_setup(output bit [7:0] mr0);
   void'($value$plusargs("DBI=%d", dbi));
   mr0 = 8'(dbi) & (MR0_READ_DBI | MR0_WRITE_DBI);
   deskew_write_dbi = mr0[1];
+  deskew_read_dbi = mr0[0];
   if (mr0 == 0) return;
+  // An off-eye read must stay wrong after DBI decode
+  if (mr0[0]) foreach (channels[c]) channels[c].set_read_eye_stuck(1);
   for (int c = 0; c < NUM_CHANNELS; c++) update_channel(c, standard_timing(), mr0);
   $display("tb_hbmc: MR0 %h on every channel: read DBI %0d, write DBI %0d", mr0, mr0[0], mr0[1]);
 endtask
@@ -1192,7 +1248,10 @@ endfunction
 
 // Write eye 10..30 and read eye 24..50 from codes 0: pair (16, 32), then
 // write 20 and read 37, not the centre of the overlap
-// With +DBI the same sweep runs with read DBI, write DBI or both on.
+// With +DBI the same sweep runs with read DBI, write DBI or both on. Each
+// direction with DBI on sweeps the range twice, so the 136 windows become
+// 200 with one of them and 264 with both (specification, Training, Deskew
+// sweep).
 task automatic test_train_deskew_example();
   group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
   deskew_sweep_t sweep;
@@ -1242,8 +1301,10 @@ task automatic test_train_deskew_dbi_pin();
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
-  for (int c = 0; c < NUM_CHANNELS; c++)
-  update_channel(c, standard_timing(), MR0_READ_DBI | MR0_WRITE_DBI);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    update_channel(c, standard_timing(), MR0_READ_DBI | MR0_WRITE_DBI);
+    channels[c].set_read_eye_stuck(1);
+  end
   foreach (channels[c]) start[c] = decoders[c].log.size();
   eye = make_eye(10, 30, 24, 50);
   pin_eye = make_eye(20, 45, 40, 70);
@@ -1424,13 +1485,15 @@ task automatic test_train_deskew_fail();
   $display("tb_hbmc: aborted windows: %0d reserved-row ACT before the sweep failed", acts);
   if (acts > 4) tb_fail($sformatf("aborted windows: %0d windows before failing, want 4", acts));
 
-  // With write DBI on every port trains as with DBI off, T1 of port 0 and T5
-  // of the last port still failing on their closed read eyes. The write sweep
-  // takes a second pass for T2 and T5, so its windows are not counted against
-  // the DBI-off sweep here. Every port sweeps, so that TRAIN_STATUS holds no
-  // failure of an earlier round.
+  // With write DBI on, T1 of port 0 and T5 of the last port still fail on
+  // their closed read eyes. T5 there has no pair, so it holds its start codes,
+  // which lie off its write eye, while T3 and T4 are swept, and its DBI pins
+  // fail them too (specification, Training, Deskew sweep). Every port sweeps,
+  // so that TRAIN_STATUS holds no failure of an earlier round.
   foreach (channels[c]) update_channel(c, standard_timing(), 8'h02);
-  deskew_round((32'h1 << NUM_PORTS) - 1, sweep, eyes, 256, 8, 0, "write DBI on");
+  deskew_write_dbi = 1;
+  deskew_round((32'h1 << NUM_PORTS) - 1, sweep, eyes, 256, 8, 1, "write DBI on");
+  deskew_write_dbi = 0;
   foreach (channels[c]) update_channel(c, standard_timing(), 8'h00);
 
   // Host traffic with open eyes, since the closed groups kept codes off them
