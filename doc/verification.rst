@@ -23,9 +23,12 @@ HBM3 channel model (``dv/models``)
    detector behind DERR can repeat every CK, with Late codes for half a CK
    above each edge and Early codes for the half below, and it can be made
    noisy near its transitions. A DBI pin can be given an eye of its own at
-   its group's codes. Storage starts random or zero. Each violation is an
-   ``$error``, so a test with a violation fails. Its header lists the
-   decisions taken where the documents leave room.
+   its group's codes. Off-eye pins are inverted, or received low in either
+   direction. The training tests with read DBI on take the low reads,
+   because read DBI decode turns a byte whose DQ and DBI pins are all
+   inverted back into the right data. Storage starts random or zero. Each
+   violation is an ``$error``, so a test with a violation fails. Its header
+   lists the decisions taken where the documents leave room.
 
 Reference model (``dv/tb``)
    Keeps the reference memory of each port and the outstanding transactions.
