@@ -724,7 +724,10 @@ again at once, because refresh does not restart the idle time.
 
 Each bank has a RAA counter. ACT adds one, RFM subtracts RAAIMT and REF
 subtracts RAADEC, both floored at zero. ACT to a bank is blocked at RAAMMT, and
-RFMpb or RFMab is scheduled from RAAIMT upward. The thresholds come from a
+RFMpb or RFMab is scheduled from RAAIMT upward. A bank at RAAMMT becomes the
+PC's urgent RFM target: once it is closed, its RFMpb is offered as urgent,
+ahead of any REFpb round that is not urgent, so the ACT block lasts only as
+long as closing the bank and the tRFCpb after a completed round. The thresholds come from a
 register table of four ARFM levels. An RFM is sent only where Table 37 of the
 HBM3 operations chapter says the device recognizes it, and RAA is never reduced
 for an RFM the device would ignore. Self-refresh of at least tRAASRF clears

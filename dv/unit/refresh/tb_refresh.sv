@@ -137,6 +137,9 @@ module tb_refresh
   int rfmpb_count = 0;
   int rfmab_count = 0;
   int act_block_seen = 0;
+  bit check_rfm_priority = 0;
+  int rfm_passed_over[2] = '{0, 0};
+  int rfm_passed_over_max = 0;
   int urgent_seen = 0;
 
   function automatic raa_thresholds_t level_thresholds();
@@ -445,6 +448,29 @@ module tb_refresh
       if (refresh_pack_urgent[pc]) urgent_seen++;
     end
 
+    // A closed bank at RAAMMT whose RFMpb the device would take must not be
+    // passed over for a REFpb round that is not urgent. Our RAA copy and the
+    // bank state run a few cycles apart from the DUT's, so a short run of
+    // such cycles is allowed.
+    if (check_rfm_priority) begin
+      for (int pc = 0; pc < 2; pc++) begin
+        bit waiting;
+        bit passed_over;
+        waiting = 0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (raa_counting() && rfm_recognized() && level_thresholds().mmt != 0 &&
+              ref_raa[pc][b] >= int'(level_thresholds().mmt) && !bank_open_state[pc][b] &&
+              bank_ready[pc][b] <= cycle && pc_ready[pc] <= cycle &&
+              now_ck - ref_round_done_ck[pc] >= RFCPB_CK + 3 * CK_PER_CYCLE)
+            waiting = 1;
+        end
+        passed_over = waiting && (!refresh_pack_cand[pc].valid ||
+            (refresh_pack_cand[pc].req.cmd == ROW_REFPB && !refresh_pack_urgent[pc]));
+        rfm_passed_over[pc] = passed_over ? rfm_passed_over[pc] + 1 : 0;
+        if (rfm_passed_over[pc] > rfm_passed_over_max) rfm_passed_over_max = rfm_passed_over[pc];
+      end
+    end
+
     // Grants for this cycle. Only a power command goes out while the
     // device sleeps.
     if (pwr_refresh_power_down) power_down_cycles++;
@@ -701,9 +727,14 @@ module tb_refresh
         hot_banks = 4;
         act_percent = 80;
         demand_percent = 90;
+        check_rfm_priority = 1;
         run(6000);
+        check_rfm_priority = 0;
         check(rfmpb_count > 0, "RFMpb sent");
         check(act_block_seen > 0, "ACT blocked at RAAMMT");
+        $display("longest wait of a closed bank at RAAMMT behind a plain REFpb: %0d cycles",
+                 rfm_passed_over_max);
+        check(rfm_passed_over_max <= 12, "a closed bank at RAAMMT gets its RFMpb ahead of a REFpb round that is not urgent");
         hot_banks   = 0;
         act_percent = 60;
         run(500);
