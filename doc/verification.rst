@@ -426,6 +426,59 @@ read queue count of ``chw_txq`` (-33 ps). The report's estimate per module is
 tightest in ``chw_txq``, from its write queue into the row candidate of
 ``u_page`` (-0.1 ps), and at its ``txq_pack_row_cand`` outputs (-4.5 ps).
 
+Both builds were synthesized again after the queue, the grant stage, the
+refresh and power-state units and the training engine were merged (commit
+5f1cec5), before the reconfiguration commit wait and the REFpb fallback were
+merged. The units that other work changed were also synthesized alone, with
+the same constraints, by their lines of ``make synth-units``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Slack (ps)
+     - Worst path by the layout estimate
+     - Target
+   * - small build
+     - 456,033
+     - 1
+     - ``g_pc[0].u_txq.u_window.cand_q[86]`` to ``cand_q[77]``
+     - ``make synth``
+   * - large build
+     - 3,638,502
+     - -286
+     - ``g_pc[1].u_txq.sched_q[0]`` to ``u_window.cand_q[77]`` (-234 ps); before repair the read queue's entries into ``u_page.row_cand_q`` (-706 ps)
+     - ``make synth``
+   * - ``chw_txq`` (``QUEUE_DEPTH=64 SID_BITS=2``)
+     - 219,153
+     - 10
+     - ``u_window.cand_q[41]`` to ``u_window.cand_q[77]``
+     - ``make synth-units``
+   * - ``chw_slot_pack`` (``SID_BITS=2``)
+     - 28,285 before the change
+     - -603
+     - candidate inputs to the grant outputs, 36 cells, 423 ps between the port budgets
+     - ``make synth-units``
+   * - ``chw_train`` (``SID_BITS=2``)
+     - 10,254
+     - 30
+     - ``cfg_train`` to ``train_pwr_pending``
+     - ``make synth-units``
+   * - ``chw_refresh`` (``SID_BITS=2``)
+     - not recorded
+     - 14
+     - not recorded
+     - ``make synth-units``
+
+The small build's worst path before repair runs from the AXI read side's
+``eng_row_q`` into ``ring_head_q`` (-290 ps), and the large build's from the
+read queue's entries through the age matrix into the queue's row candidate
+(-706 ps). ``chw_slot_pack`` alone cannot meet the clock under the unit
+constraints, because its grants are a combinational crossing (specification,
+Combinational crossings) that leaves only 423 ps between the 800 ps input and
+output budgets; with a register on every port it missed by 30 ps.
+
 Coverage
 --------
 

@@ -113,108 +113,103 @@ tools behind these targets and their versions are in `tools/README.rst`.
 
 ## Measured results
 
-Figures from the runs of this revision. Each names the make target that
-measured it; the top-level tests print the figure in their log under
-`build/test/`.
+Figures from the runs of this revision unless the row says otherwise. Each
+names the make target that measured it; the top-level tests print their
+figure in their log under `build/test/`.
 
 | target | requirement | measured | by |
 | --- | --- | --- | --- |
 | sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.8% to 97.0% per port (large build), 94.5% to 94.7% (small) | `make test TESTS=top_perf_sequential` |
 | random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.3% to 92.6% (small, seed 1), 92.6% to 93.8% (small, seed 2), 93.3% to 94.1% (large, seed 2) of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
-| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
-| clock | 480 MHz (2083 ps) at the ASAP7 slow corner | missed by 97 ps (small build, 441k cells) and 363 ps (large build, 3.47M cells) by the synthesis estimate, before the last merges (see the known issues) | `make synth` |
-| read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 28 cycles from power-down, 152 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
-| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps; `chw_slot_pack` misses setup by 456.8 ps at WC and 9.6 ps at BC, `chw_axi_port` by 41.1 ps at WC; `chw_txq` not laid out (see `doc/verification.rst`) | `make pnr-UNIT` |
-| routed netlists against the RTL | proved equal | all 9 proved | `make pnr-UNIT` |
-| gate level, small build (448,549 cells) | one top-level test passes; reset from x leaves every control output known | `random` and the reset-from-x test pass | `make gatelevel` |
-| ordering models | no error | 11,553 and 170 states, no error | `make model` |
-| proofs at small sizes | refresh and slot-packing invariants | 13 tasks pass: 5 unbounded proofs by PDR, 8 bounded at depths 8 to 60 cycles; 711 s of processor time in all | `make formal` |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 37 rows: 32 killed, 3 proved equivalent (rows 4, 15, 28), 2 waived (rows 8, 26), none failed | `make mutants` |
-| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision: the full run did not complete (see the known issues) | `make coverage` |
-| test plan's cover points | each hit at least once | counted, but not measured over the lists on this revision | `make coverage` |
+| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 22 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
+| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 183 (small) | `make test TESTS=sched_starve_refpb` |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Both measured on this revision before the reconfiguration commit wait and the REFpb fallback were merged | `make synth` |
+| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 10 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
+| power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 93% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
+| read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 29 cycles from power-down, 153 to 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
+| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | on the RTL before this revision's timing work: met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps; `chw_slot_pack` missed setup by 456.8 ps at WC and 9.6 ps at BC, `chw_axi_port` by 41.1 ps at WC; `chw_txq` not laid out | `make pnr-UNIT` |
+| routed netlists against the RTL | proved equal | the 9 routed units above proved | `make pnr-UNIT` |
+| gate level, small build (448,549 cells) | one top-level test passes; reset from x leaves every control output known | `random` and the reset-from-x test pass, on the RTL before this revision's timing work | `make gatelevel` |
+| ordering and grant-stage models | no error | 11,553, 170 and 146 states, no error | `make model` |
+| proofs at small sizes | refresh and slot-packing invariants | every task of `dv/formal` passes, each with its depth or unbounded proof (`dv/formal/*/README.rst`) | `make formal` |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | CI_MUTANTS | `make mutants` |
+| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision (see the known issues) | `make coverage` |
+| test plan's cover points | each hit at least once | counted by the testbench, not summed over the lists on this revision | `make coverage` |
 
 ## Known issues
 
 Each line is a check that is unmet, a test that fails, or a weakness found by
 a test or a review.
 
-- The whole design misses 480 MHz at the slow corner in synthesis, after two
-  rounds of path fixes in the RTL. The best figures are a miss of 97 ps in the
-  small build (441k cells) and 363 ps in the large build (3.47M cells) by the
-  synthesis estimate (`make synth`), measured with the training engine merged
-  but before the power-state unit, the readiness scheduler and the last read
-  path fixes were merged; the final design has not been synthesized. The
-  failing paths are the refresh candidate into the slot packer, queue,
-  reconfiguration and training (over 40 logic levels, which makes synthesis
-  relax the whole clock in the large build), the queue's window and write
-  settle logic, the write data path's read pointer to `phy_wr`, the read
-  route's half queue, the register block's address decode into the error
-  counters, and the AXI read side's ID chain into the ring count (-319 ps
-  before buffering in the large build).
-- `chw_slot_pack` misses setup after layout by 456.8 ps at the slow corner
-  and 9.6 ps at the fast one, on paths from the candidate inputs to the
-  grant outputs in one cycle and into the bank state of `chw_bank_timer`
-  (about 270 ps); see `doc/verification.rst`.
-- `chw_axi_port` misses setup after layout by 41.1 ps at the slow corner,
-  from the address map inputs through the bank hash to the line outputs
-  toward the queue in one cycle.
-- Layout is run only unit by unit on the small build's parameters, never on
-  a whole build, and `chw_txq` has not been laid out. The constraints' 60 ps clock uncertainty also applies to
-  hold, so at the fast corner hold repair nearly doubles the cells of some
-  units (`chw_csr` grows from 9,267 cells to 18,141).
-- Deskew needs read and write DBI off: with either enabled a request fails at
-  once and periodic sweeps do not run, because DBIac keeps the pattern from
-  toggling the DQ pins.
-- The WDQS-to-CK alignment takes the first Late step after an Early one, so
-  WDQS_SWEEP.LOW must lie on the Early side within half a CK of the edge; a
-  sweep that starts on the Late side of the opposite transition can lock half
-  a CK off.
-- The refresh timer stops for whole controller cycles in self-refresh, so the
-  device can run 1 to 2 CK longer per stay than the controller counts. In
-  REFpb mode every refresh candidate wakes power-down, so its residency is low.
-- Small-build sequential reads fell from about 97% to about 95% of peak with
-  the readiness scheduler, and the random-read runs of the small build have
-  less margin than the large build's (about 92.3% on one port here, and 90.6%
-  seen in an earlier run of the same test). A read that conflicts with a
-  stream of row hits under urgent REFpb waits up to about 600 cycles; the
-  specification gives no bound for it.
-- CI runs all six steps, but the whole of `.ci/run` has not been run on
-  this revision, and its time on eight idle cores is a prediction from the
-  parts that were measured (`doc/verification.rst`). The coverage step has
-  not run to its end: the C++ compile of the reduced large top level (two
-  channels, two SID bits, 113 MB of C++) and the 184 top-level runs did not
-  finish on the loaded machine where they were started, so no line, branch
-  or cover-point figure of this revision exists, and the cover points that
-  no test reaches are not yet listed with reasons. The step is likely the
-  longest of CI and may take it past the half hour that CI aims at; the
-  unoptimized Verilator run of a random command test alone needs over nine
-  minutes of processor time, against 26 s in the simulator.
-- `top_grant_commit_small` and `top_grant_commit_large` fail (marked xfail).
-  After an update that raises tRC from 69 to 72 CK, an ACT granted in the
-  first cycles after the commit is only 69 CK after the previous ACT of its
-  bank, which was granted before the update. The new tRFCab is kept.
+- The large build misses 480 MHz at the slow corner in synthesis by 286 ps
+  (3.64M cells), after three rounds of RTL work, the last of which moved the
+  grant stage onto registered expiry masks and took the grants out of every
+  source's search. The failing paths are the queue's ACT choice (the read
+  queue's entries through the age matrix into the row candidate, -706 ps
+  before repair with 64-entry queues), the issue window's refill from the
+  scheduling registers (-234 ps by the layout estimate), and the APB address
+  into the register block's setup word and error counters (-59 ps). The small
+  build meets the clock by 1 ps by the same estimate, with -290 ps before
+  repair on the AXI read side's ring head. `chw_slot_pack` alone misses by
+  603 ps under the 800 ps port budgets of a unit run, because its grants are
+  a combinational crossing that the unit run cannot time as the whole design
+  does; in a register wrapper it misses by 30 ps. Neither build has been
+  synthesized after the reconfiguration commit wait and the REFpb fallback
+  were merged.
+- Layout runs only unit by unit on the small build's parameters, never on a
+  whole build, and was last run on the RTL before this revision's timing
+  work, so its results for `chw_slot_pack`, `chw_axi_port` and the others
+  are out of date and `chw_txq` has never been laid out. The constraints'
+  60 ps clock uncertainty also applies to hold, so at the fast corner hold
+  repair nearly doubles the cells of some units (`chw_csr` grows from 9,267
+  cells to 18,141).
+- CI skips `make coverage`: its Verilator build of the reduced large top
+  level (two channels, two SID bits, 113 MB of C++) has not finished in the
+  time CI has, so no line, branch or cover-point figure of this revision
+  exists and the cover points that no test reaches are not listed with
+  reasons. The training unit's bound checker stops Verilator 5.052 with an
+  internal error, so the coverage builds leave it out.
 - `top_grant_ap_reopen_small` and `top_grant_ap_reopen_large` fail (marked
   xfail). A 32 B write whose bank has a write to another row queued is not
   given auto-precharge, and a separate PREpb closes the row at the half the
-  auto-precharge would have used. The 64 B writes and the reads of the test
-  take auto-precharge, and every next ACT follows at the earliest legal half.
-- In the run at tREFI 1,500 CK (`sched_conflict_refpb_refi_large`) the queue
-  checker's `a_pick_not_held` fires once, on a read picked in the first
-  cycle after a refresh hold on its bank was released. The checker takes the
-  hold one cycle longer than the queue does on release; which of the two is
-  meant has not been settled.
+  auto-precharge would have used. This is legal, but the specification puts
+  auto-precharge on such a burst.
+- `sched_conflict_refpb_large` and `sched_conflict_refpb_refi_large` fail
+  (marked xfail). Their bound on a read that conflicts with a row-hit stream
+  under urgent REFpb is derived independently from the scheduling and
+  refresh rules and is about a third of the specification's (267 cycles
+  against 775 in the large build), because it counts only the read's own
+  PC's refresh. The read waits about 600 cycles (744 at tREFI 1,500 CK),
+  since the other PC's urgent REFpb takes the row half-slots in which
+  tRREFD lets the read's ACT go. The specification's bound does not cover a
+  write batch, REFab urgency, a refresh backlog or an ARFM change. In the run
+  at tREFI 1,500 CK the queue checker's `a_pick_not_held` also fires once, on
+  a read picked in the first cycle after a refresh hold on its bank was
+  released; the checker takes the hold one cycle longer than the queue does.
+- The REFpb fallback keeps the postponement limit only for a tREFI longer
+  than about 450 CK at the standard set; a tREFI cut from a very long to a
+  very short value charges many obligations at once and can pass 8. The
+  formal refresh tasks stop before a debt of 7, so the fallback is checked in
+  simulation only. The channel model takes a new tREFI when the test writes
+  the timing set, up to one update before the controller's commit.
+- In REFpb mode, traffic that arrives between a refresh wake and its first
+  catch-up REFab meets a debt that is already urgent, so urgent REFpb rounds
+  run under that traffic.
+- The WDQS-to-CK alignment from a Late start code trains one CK of codes
+  above LOW, so HIGH must lie at least one CK plus one STEP above LOW. With
+  DBI on, T0 and T1 train only where T2 has a passing pair (T3 and T4 with
+  T5), a held group without a pair stays at its start codes, and the DBI
+  settings are taken at the start of a sweep.
+- Two candidates are not pure register outputs as the grant stage asks: the
+  training row candidate is blanked by refresh's ACT block after its
+  register, and the power unit's exit flag is decoded from its candidate
+  register. Neither is in the specification's table of combinational
+  crossings.
 - Mutant rows 8 and 26 are waived with their reasons in
-  `dv/mutants/waivers.tsv`; rows 4, 15 and 28 survive their tests and are
+  `dv/mutants/waivers.tsv`; rows 4, 15, 40 and 43 survive their tests and are
   proved equivalent by eqy. Row 26 has not been tried again with an
   invariant or a new test since its waiver was written.
-- The training unit's bound checker (`rtl/sva/chw_train_checker.sv`) stops
-  Verilator 5.052 with an internal error, so the coverage builds leave it out
-  (`dv/coverage/dropped_files.txt`) and its assertions run only in the
-  simulator of `make test`.
-- No top-level run has been shortened to save CI time.
-- The synthesis lint warns that one read in the FIFO can index past its end;
-  the index cannot reach that value, but the storage is not padded.
 - A partial write to memory that was never written and not filled answers
   SLVERR when the old word is uncorrectable, which is most of the time for
   random power-up content; software must enable the initialization fill or
