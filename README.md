@@ -132,7 +132,7 @@ figure in their log under `build/test/`.
 | routed netlists against the RTL | proved equal | the 9 routed units above proved | `make pnr-UNIT` |
 | gate level, small build (448,549 cells) | one top-level test passes; reset from x leaves every control output known | `random` and the reset-from-x test pass, on the RTL before this revision's timing work | `make gatelevel` |
 | ordering and grant-stage models | no error | 11,553, 170 and 146 states, no error | `make model` |
-| proofs at small sizes | refresh and slot-packing invariants | every task of `dv/formal` passes, each with its depth or unbounded proof (`dv/formal/*/README.rst`) | `make formal` |
+| proofs at small sizes | refresh and slot-packing invariants | 15 tasks pass: 6 unbounded proofs by PDR, 9 bounded at depths 8 to 60 cycles (`dv/formal/*/README.rst`) | `make formal` |
 | one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | CI_MUTANTS | `make mutants` |
 | line and branch coverage of `rtl/` | at least 90% each | not measured on this revision (see the known issues) | `make coverage` |
 | test plan's cover points | each hit at least once | counted by the testbench, not summed over the lists on this revision | `make coverage` |
@@ -187,6 +187,12 @@ a test or a review.
   at tREFI 1,500 CK the queue checker's `a_pick_not_held` also fires once, on
   a read picked in the first cycle after a refresh hold on its bank was
   released; the checker takes the hold one cycle longer than the queue does.
+- `top_grant_raammt_norfm_small` and `top_grant_raammt_norfm_large` fail
+  (marked xfail) on the queue checker's `a_read_starve_bound`. On a device
+  that ignores RFM, a bank held at RAAMMT blocks its reads until the next REF
+  lowers its RAA count, which takes longer than the bound the specification
+  gives for the oldest aged request; that bound does not count RAA blocks.
+  No ACT went to a bank at RAAMMT, and the channel model saw no violation.
 - The REFpb fallback keeps the postponement limit only for a tREFI longer
   than about 450 CK at the standard set; a tREFI cut from a very long to a
   very short value charges many obligations at once and can pass 8. The
