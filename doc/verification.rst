@@ -121,68 +121,44 @@ MRS while a queue is busy, and commit only with the data paths idle.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the flow needs and then starts the six make
-targets side by side: ``test``, ``coverage``, ``mutants``, ``formal``,
-``lint`` and ``elab``. They share one job slot per core
-(``scripts/slot.sh``). Every simulation, Verilator build, coverage run and
-proof task takes a slot, so the steps together keep to the core count, and a
-step that runs out of work leaves its cores to the others. Lint and elab are
-single processes and run outside the slots. Each step writes
-``build/ci/STEP.log``, and the run prints the wall time of every step and of
-the whole. A step fails on any failed, crashed, timed-out or unparsed check.
+``.ci/run`` installs what the flow needs and then starts five make targets
+side by side: ``test``, ``mutants``, ``formal``, ``lint`` and ``elab``. It
+skips ``coverage`` and says so in its log, because no full coverage run has
+finished yet (see Coverage below). The steps share one job slot per core
+(``scripts/slot.sh``). Every simulation, Verilator build and proof task takes
+a slot, so the steps together keep to the core count, and a step that runs
+out of work leaves its cores to the others. Lint and elab are single
+processes and run outside the slots. Each step writes ``build/ci/STEP.log``,
+and the run prints the wall time of every step and of the whole. A step fails
+on any failed, crashed, timed-out or unparsed check.
 
 The test runner compiles each file list, top and parameter set once and
 starts the other tests of that build from a copy of its compiled image, so a
 test pays only for its own run. A large top-level build takes about 30 s of
-processor time to compile and a small one about 5 s, and 92 tests use each.
+processor time to compile and a small one about 5 s.
 
-CI aims at 30 minutes on eight cores and must stay under 60. The whole of
-``.ci/run`` has not been run on this revision. The figures below were
-measured step by step on an 8-core machine that other work kept at a load
-of 50 to 80, with at most two simulations at a time, so processor time is
-the figure that carries over to an idle machine. The prediction divides the
-processor time of a step by the eight slots, or takes its longest single
-job where that is longer.
+CI aims at 30 minutes on eight cores and must stay under 60. One run of
+``.ci/run`` on a fresh clone, on an 8-core machine that was otherwise nearly
+idle, took 1,916 s in all. The clone was of a revision before the last merges
+(the deskew tests with DBI on, the RAAMMT known failures and the test that now
+kills mutant row 46), so its test and mutant steps failed on exactly those
+twelve tests and that row; each was then run alone on the final revision.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Measured
-     - Predicted on eight idle cores
-   * - ``lint``
-     - about 6 minutes, two Verilator and two slang runs one after another
-       (earlier CI run)
-     - 6 minutes, beside the other steps
+     - Wall time in that run
    * - ``test``
-     - 22 minutes on eight jobs before builds were shared (earlier CI run),
-       so at most 176 minutes of processor time. A compile of the large top
-       level costs about 30 s and of the small one about 5 s of processor
-       time, 184 of which the shared builds save. The 26 builds of the lists
-       and their first tests took 205 s of processor time.
-     - about 15 minutes (about 120 minutes of processor time)
-   * - ``elab``
-     - with ``mutants``, 6 minutes of the earlier CI run
-     - a few minutes, beside the other steps
-   * - ``formal``
-     - 711 s of processor time for 13 tasks, the longest 110 s
-     - about 2 minutes
+     - 1,916 s for 495 tests; the 26 builds and their first tests took 222 s
    * - ``mutants``
-     - 1,054 s and 1,116 s of processor time in two runs of the 37 rows
-       one at a time, with the eqy proofs of rows 4, 15 and 28; row 22
-       alone ran 11 to 15 minutes of wall time
-     - under 15 minutes, set by row 22
-   * - ``coverage``
-     - Verilator builds of the unit testbenches took 31 to 131 s of
-       processor time each, and the two-channel top level 230 s to verilate
-       and more than 16 minutes to compile one of its C++ files. ``cmd_model_small_random``
-       needs more than 9 minutes of processor time without optimization,
-       against 26 s in the simulator. The 184 top-level runs were not
-       measured.
-     - not known, and likely the longest step: if the top-level runs cost
-       what they cost in the simulator, about 200 minutes of processor time
-       and CI of about 40 minutes; the unoptimized unit runs cost more
-
+     - 1,426 s for 39 rows with the eqy proofs of the survivors
+   * - ``lint``
+     - 698 s
+   * - ``formal``
+     - 383 s for 15 tasks
+   * - ``elab``
+     - 23 s
 
 Proofs
 ------
