@@ -453,16 +453,20 @@ module tb_refresh
     // bank state run a few cycles apart from the DUT's, so a short run of
     // such cycles is allowed.
     if (check_rfm_priority) begin
+      int mmt;
+      bit rfm_goes;
+      mmt = int'(level_thresholds().mmt);
+      rfm_goes = raa_counting() && rfm_recognized() && mmt != 0;
       for (int pc = 0; pc < 2; pc++) begin
         bit waiting;
         bit passed_over;
         waiting = 0;
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          if (raa_counting() && rfm_recognized() && level_thresholds().mmt != 0 &&
-              ref_raa[pc][b] >= int'(level_thresholds().mmt) && !bank_open_state[pc][b] &&
-              bank_ready[pc][b] <= cycle && pc_ready[pc] <= cycle &&
-              now_ck - ref_round_done_ck[pc] >= RFCPB_CK + 3 * CK_PER_CYCLE)
-            waiting = 1;
+        if (rfm_goes && pc_ready[pc] <= cycle &&
+            now_ck - ref_round_done_ck[pc] >= RFCPB_CK + 3 * CK_PER_CYCLE) begin
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            if (ref_raa[pc][b] >= mmt && !bank_open_state[pc][b] && bank_ready[pc][b] <= cycle)
+              waiting = 1;
+          end
         end
         passed_over = waiting && (!refresh_pack_cand[pc].valid ||
             (refresh_pack_cand[pc].req.cmd == ROW_REFPB && !refresh_pack_urgent[pc]));
