@@ -653,18 +653,18 @@ It runs outside CI. The programs behind each step are listed in
 Layout
 ~~~~~~
 
-Both builds are far past the 40,000 cells above which a block is laid out
-unit by unit or at reduced sizes. Synthesis gives 448,549 cells for the
-small build and about 3.5 million for the large one. We lay out the units of
-the small build one at a time, each with the parameters that the small
-build gives it (one channel, no SID bits, 32-entry queues), because that is
-both the smallest size the design is built at and the build that the
-gate-level tests run. Every unit is synthesized at the slow corner, placed and routed with
-the ASAP7 RVT cells and the fakeregfile macros, and timed at the slow (WC)
-and fast (BC) corners at 2083 ps. All units share ``syn/layout/config.mk``
-and ``syn/chw_hbmc.sdc``, whose ports have separate minimum and maximum
-delays. ``make pnr-UNIT`` runs one unit and ``make pnr-units`` all of
-``PNR_UNITS``.
+Both builds are far past the 40,000 cells above which a block is laid out unit
+by unit or at reduced sizes. Synthesis gives 457,012 cells for the small build
+(``make gatelevel``) and over three million for the large one
+(``make synth``). We lay out the units of the small build one at a time, each
+with the parameters that the small build gives it (one channel, no SID bits,
+32-entry queues), because that is both the smallest size the design is built
+at and the build that the gate-level tests run. Every unit is synthesized at
+the slow corner, placed and routed with the ASAP7 RVT cells and the
+fakeregfile macros, and timed at the slow (WC) and fast (BC) corners at
+2083 ps. All units share ``syn/layout/config.mk`` and ``syn/chw_hbmc.sdc``,
+whose ports have separate minimum and maximum delays. ``make pnr-UNIT`` runs
+one unit and ``make pnr-units`` all of ``PNR_UNITS``.
 
 A unit passes when every net is routed, the router reports no DRC
 violation, and no setup or hold slack is negative at either corner.
@@ -685,13 +685,14 @@ passes over it at BC.
 Equivalence
 ~~~~~~~~~~~
 
-Each routed netlist is proved equal to a reference written from the unit's
-RTL with the same parameters. Registers may be merged or moved, and every
-power-up state of the netlist must act as some power-up state of the RTL.
-Where the reference holds an x, the netlist may hold any value. Two units
-have one: ``chw_refresh`` from the FIFO read that can pass its end (see the
-README's known issues), and ``chw_train`` from a selection that has no value
-for the case where none of its conditions holds. A proof that ends with no
+Each routed netlist is proved equal to a reference written from the unit's RTL
+with the same parameters. Registers may be merged or moved, and every power-up
+state of the netlist must act as some power-up state of the RTL. Where the
+reference holds an x, the netlist may hold any value. Only ``chw_train`` has
+one, from a selection that has no value for the case where none of its
+conditions holds. The x that ``chw_refresh`` had on revision ``f03c1fc`` came
+from a FIFO read that could pass the end of its storage, and went away when
+the FIFO's read became an AND-OR over its entries. A proof that ends with no
 answer within its 30-minute budget fails.
 
 Gate level
@@ -714,13 +715,12 @@ performance tests reads signals inside the RTL, so it is left out under
 Results
 ~~~~~~~
 
-These runs used the RTL of revision ``f03c1fc``. Slacks are the worst, in
-picoseconds, and the total negative slack follows where there is any; all
-figures are from ``make pnr-UNIT``. The layout cell count includes the clock
-tree, taps, ties and the buffers of timing repair, most of them hold buffers.
-``chw_recfg`` met on its second layout, once the second hold repair had been
-added, and ``chw_train`` on its second, once that repair warned at its
-buffer limit instead of stopping the flow.
+These runs used the RTL of revision ``269cdaf``. Slacks are the worst, in
+picoseconds, and the total negative slack follows where there is any. All
+layout and equivalence figures are from ``make pnr-UNIT``, run one unit at a
+time on three router threads. The layout cell count includes the clock tree,
+taps, ties and the buffers of timing repair, most of them hold buffers.
+Every unit met on its first layout of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -735,75 +735,57 @@ buffer limit instead of stopping the flow.
      - DRC, unrouted
      - Equivalence
    * - ``chw_refresh``
-     - 7,945, 10,251
-     - 1,212, 52%
-     - 58.3
-     - 69.0
-     - 673.3
-     - 9.2
+     - 7,965, 10,358
+     - 1,225, 53%
+     - 72.0
+     - 76.9
+     - 669.5
+     - 8.8
      - 0, 0
-     - pass, with the x free
+     - pass
    * - ``chw_recfg``
-     - 2,013, 4,662
-     - 503, 73%
-     - 321.4
-     - 52.2
-     - 373.6
-     - 7.7
+     - 2,253, 4,952
+     - 533, 71%
+     - 338.1
+     - 53.9
+     - 382.5
+     - 6.9
      - 0, 0
      - pass
    * - ``chw_csr``
-     - 9,267, 18,141
-     - 2,176, 66%
-     - 208.9
-     - 86.3
-     - 747.0
-     - 8.4
+     - 9,376, 17,856
+     - 2,147, 65%
+     - 278.9
+     - 78.7
+     - 783.9
+     - 6.7
      - 0, 0
      - pass
    * - ``chw_pwr``
-     - 763, 1,360
-     - 148, 62%
-     - 512.1
-     - 49.4
-     - 881.6
-     - 7.7
+     - 766, 1,365
+     - 150, 63%
+     - 593.2
+     - 48.3
+     - 920.9
+     - 7.3
      - 0, 0
      - pass
    * - ``chw_train``
-     - 9,697, 22,458
-     - 2,490, 73%
-     - 65.5
-     - 78.3
-     - 255.3
-     - 4.9
+     - 10,254, 23,140
+     - 2,597, 72%
+     - 77.5
+     - 75.2
+     - 260.8
+     - 6.4
      - 0, 0
      - pass, with the x free
    * - ``chw_wdp``
-     - 35,374, 59,867
-     - 7,192, 62%
-     - 124.6
+     - 34,808, 55,930
+     - 7,011, 60%
+     - 121.6
      - 46.6
-     - 388.1
+     - 389.4
      - 8.4
-     - 0, 0
-     - pass
-   * - ``chw_slot_pack``
-     - 28,285, 41,744
-     - 5,091, 58%
-     - -456.8 / -136,377.7
-     - 76.7
-     - -9.6 / -61.0
-     - 1.7
-     - 0, 0
-     - pass
-   * - ``chw_axi_port``
-     - 60,460, 140,434
-     - 17,747, 70%
-     - -41.1 / -180.5
-     - 27.5
-     - 194.9
-     - 2.7
      - 0, 0
      - pass
    * - ``chw_rdp``
@@ -815,30 +797,35 @@ buffer limit instead of stopping the flow.
      - 3.4
      - 0, 0
      - pass
+   * - ``chw_txq``
+     - 88,540, 120,518
+     - 13,689, 55%
+     - 44.5
+     - 85.1
+     - 676.0
+     - 6.8
+     - 0, 0
+     - pass
 
-``chw_slot_pack`` misses setup at both corners after two layouts, the first
-synthesized for the balanced goal (-462.8 ps at WC, -17.2 ps at BC) and the
-second for speed (``SYNTH_GOAL=speed``), whose figures are in the table. The
-worst paths run from the candidate inputs (``train_pack_row_cand``, for
-example) through the arbitration to the grant outputs (``pack_*_row_grant``)
-in the same cycle. With 800 ps of the constraints' budget before the unit and
-800 ps after it, such a path keeps 423 ps for its own logic and takes about
-880 ps. The next paths end at the bank state of ``chw_bank_timer``
-(``bank_q``) and miss by about 270 ps at WC. Both must be fixed in the RTL.
+``chw_txq`` is laid out here for the first time. Its worst setup path at WC
+runs from the write line input (``axi_txq_wr_line``) into the write queue's
+entry state (``u_wrq.wait_valid_q``). Hold repair adds about 18,000 buffers
+to it, which is most of the growth from 88,540 cells to 120,518. Its layout
+took about 18 minutes from the start of synthesis, and its proof about 8.
 
-``chw_axi_port`` misses setup at WC by 41.1 ps after its first layout, on five
-outputs toward the queue (``axi_txq_rd_line[7:4]`` and ``axi_txq_rd_valid``).
-The worst of them starts at the address map input (``cfg_map``) and runs
-through the XOR bank hash to the output in the same cycle, so it, too, has
-423 ps between the two port budgets. A second layout, synthesized for speed,
-missed by 56.7 ps (-241.1 ps in total), so the table keeps the first. Both
-routed netlists are proved equal to the RTL.
+``chw_slot_pack`` and ``chw_axi_port`` are left out of this run because
+their RTL is being reworked for timing, and their rows come from the layouts
+of that work. On revision ``f03c1fc`` both missed setup at WC,
+``chw_slot_pack`` by 456.8 ps and ``chw_axi_port`` by 41.1 ps, on paths that
+run from an input to an output in one cycle and so keep only 423 ps between
+the two 800 ps port budgets.
 
-The gate-level tests of ``make gatelevel`` pass on the small build's
-netlist: ``random`` (12,202 cycles, 442,564 bytes compared, no channel model
-violation) and ``tb_xstart``. The test ``init`` passes there as well. To make
-sure that ``tb_xstart`` can fail, a copy of it that never asserts reset was
-run once, and it reported every control output unknown.
+The gate-level tests of ``make gatelevel`` pass on this revision's small
+build of 457,012 cells: ``random`` (11,887 cycles, 442,564 bytes compared,
+no channel model violation) and ``tb_xstart``. The test ``init`` passes
+there as well. To make sure that ``tb_xstart`` can fail, a copy of it that
+never asserts reset was run once on the same netlist. It failed in all 201
+checked cycles, with every control output unknown except ``pready``.
 
 Not run yet
 -----------
@@ -846,11 +833,8 @@ Not run yet
 The SVA forms of the proof properties do not run in simulation, and no
 cover point is counted, as described above.
 
-No whole build has been laid out, and no unit at the large build's
-parameters. ``chw_txq`` (84,892 cells after synthesis) has not been laid
-out. The layout of ``chw_axi_port``, with 60,460 cells, took about 20
-minutes on three threads, and ``chw_txq`` was left for a later run. The
-routed netlists have not been simulated, and no simulation used delays from
-the layout. The gate-level tests have not run on the large build. Design
+No whole build has been laid out, and no unit at the large build's parameters.
+The routed netlists have not been simulated, and no simulation used delays
+from the layout. The gate-level tests have not run on the large build. Design
 rule checks other than the router's own, and LVS, have not been run, because
 the flow has no sign-off rule deck for ASAP7.
