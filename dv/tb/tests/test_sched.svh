@@ -897,61 +897,104 @@ endtask
 // ---------------------------------------------------------------------------
 // A stream of row hits against a conflicting request and urgent refresh
 
-// Longest wait, AR handshake to the last R beat, of a read that conflicts
-// with a row-hit stream on its bank while REFpb is urgent, from the
-// programmed registers. In CK, after the request reaches the queue:
-//   3 x AGE_CAP           the read is aged, and the bank takes no new picks
-//   10 x tCCDL            the four requests of the window and the one being
-//                         picked drain, two bursts each, all in one bank group
-//   max(tRAS, tRTP)       PRE of the hit row, which may have just reopened
-//   tRP
-//   2 x tRFCpb            the bank is held for refresh once: a round that just
-//                         ended delays its REFpb, then its own tRFCpb
-//   4 x tRREFD            REFpb of other banks, of either PC, before the
-//                         bank's REFpb and before the read's ACT
-//   tRCDRD
-// The sum is rounded up to cycles. Then the idle page-hit path of the
-// requirements, ceil(RL/3) + 12 cycles, carries the read from AR to its
-// first beat, three cycles are added for each of the three row commands
-// (PRE, REFpb and ACT) to pass the command pipeline, and two for the second
-// burst of the line. A bank is refreshed at most once in this time, because
-// a SID's next round starts only after all its 16 banks, and a busy bank
-// comes last.
-task automatic conflict_read_bound(output int bound);
+// Longest wait, AR handshake to the last R beat, of a read burst that
+// conflicts with a row-hit stream on its bank while REFpb is urgent, from the
+// programmed registers and the rules of the specification. In cycles of 3 CK,
+// with S SIDs per PC and Q the queue depth:
+//
+//   AGE_CAP                          the line ages, then the bank takes no
+//                                    new column picks
+//   ceil(2 x tCCDL x Q / 3)          up to Q older row hits go first; all are
+//                                    in one bank, so each line's two bursts
+//                                    are tCCDL apart
+//   ceil((tRAS + tRP + tRCD) / 3)    close the hit row and open the read's
+//   ceil(tFAW / 3)                   the ACT waits out one tFAW
+//   16                               window drain and pick to G
+//
+// That is the base. Refresh adds a batch per tREFI charge: every SID of both
+// PCs owes a round, and while it runs the read's ACT cannot go. Its own PC's
+// urgent candidate holds back every other row command of the PC, also while
+// the candidate waits out the tRFCpb that follows each completed round, and
+// the other PC's urgent REFpb takes the half-slots that tRREFD leaves the ACT.
+// One batch lasts at most
+//
+//   B = ceil(2 x 16 x S x tRREFD / 3)    both PCs' REFpb, tRREFD apart on
+//                                        the channel
+//     + (S - 1) x ceil(tRFCpb / 3)       own PC's gaps between rounds
+//     + ceil((tRAS + tRP) / 3)           closing the hit bank for its REFpb
+//     + ceil(tRFCpb / 3)                 the read's bank refreshed last
+//
+// Charges come every T = tREFI / 3 cycles, so a wait of L cycles overlaps at
+// most floor(L / T) + 1 batches, and L = base + (floor(L / T) + 1) x B, found
+// by iteration. When B is not below T the rounds of one charge outlast the
+// next charge, refresh never catches up and the rules give no bound; the
+// check then fails, because it cannot be made. The burst's other lines
+// follow as row hits, ceil(2 x tCCDL x lines / 3), and the port adds the
+// idle page-hit path of ceil(RL / 3) + 12 cycles.
+//
+// The specification's own bound omits the round gaps, the second close and
+// the batches after the first, and counts 4 CK per older hit and 2 cycles per
+// line, so it is tighter than this one. The test checks both.
+task automatic conflict_read_bound(int lines, output int bound);
   bit [31:0] value;
   int age_cap;
   int ccdl;
-  int ras;
-  int rtp;
-  int rp;
+  int ras_h;
+  int rp_h;
+  int rcdrd;
+  int faw;
   int rfcpb;
   int rrefd;
-  int rcdrd;
+  int refi;
   int rl;
-  int bound_ck;
+  int sids;
+  int base;
+  int batch;
+  int refi_cycles;
+  int wait_cycles;
+  int previous;
   apb.read(REG_SCHED0, value);
   age_cap = int'(value[7:0]);
   apb.read(REG_T_CCDL, value);
   ccdl = int'(value[7:0]);
   apb.read(REG_T_RAS, value);
-  ras = (int'(value[8:0]) + 1) / 2;
-  apb.read(REG_T_RTP, value);
-  rtp = (int'(value[8:0]) + 1) / 2;
+  ras_h = int'(value[8:0]);
   apb.read(REG_T_RP, value);
-  rp = (int'(value[8:0]) + 1) / 2;
+  rp_h = int'(value[8:0]);
+  apb.read(REG_T_RCDRD, value);
+  rcdrd = int'(value[7:0]);
+  apb.read(REG_T_FAW, value);
+  faw = int'(value[7:0]);
   apb.read(REG_T_RFCPB, value);
   rfcpb = int'(value[11:0]);
   apb.read(REG_T_RREFD, value);
   rrefd = int'(value[7:0]);
-  apb.read(REG_T_RCDRD, value);
-  rcdrd = int'(value[7:0]);
+  apb.read(REG_T_REFI, value);
+  refi = int'(value[13:0]);
   apb.read(reg_mr(0, 2), value);
   rl = int'(value[7:0]);
-  bound_ck = CK_PER_CYCLE * age_cap + 10 * ccdl + ((ras > rtp) ? ras : rtp) + rp + 2 * rfcpb +
-      4 * rrefd + rcdrd;
-  bound = (bound_ck + CK_PER_CYCLE - 1) / CK_PER_CYCLE + latency_limit(rl) + 3 * 3 + 2;
-  $display("tb_hbmc: conflicting read bound %0d cycles (%0d CK to the ACT and tRCDRD, AGE_CAP %0d, tRFCpb %0d, RL %0d)",
-           bound, bound_ck, age_cap, rfcpb, rl);
+  sids = 1 << SID_BITS;
+
+  base = age_cap + (2 * ccdl * QUEUE_DEPTH + 2) / 3 + (ras_h + rp_h + 2 * rcdrd + 5) / 6 +
+      (faw + 2) / 3 + 16;
+  batch = (2 * 16 * sids * rrefd + 2) / 3 + (sids - 1) * ((rfcpb + 2) / 3) +
+      (ras_h + rp_h + 5) / 6 + (rfcpb + 2) / 3;
+  refi_cycles = refi / CK_PER_CYCLE;
+  if (batch >= refi_cycles) begin
+    bound = -1;
+    $display("tb_hbmc: conflicting read bound: none, a batch of urgent rounds takes %0d cycles and tREFI is %0d",
+             batch, refi_cycles);
+    return;
+  end
+
+  wait_cycles = base + batch;
+  do begin
+    previous = wait_cycles;
+    wait_cycles = base + (previous / refi_cycles + 1) * batch;
+  end while (wait_cycles != previous);
+  bound = wait_cycles + (2 * ccdl * lines + 2) / 3 + latency_limit(rl);
+  $display("tb_hbmc: conflicting read bound %0d cycles (base %0d, refresh batch %0d, %0d batches, tREFI %0d cycles, %0d lines)",
+           bound, base, batch, wait_cycles / refi_cycles + 1, refi_cycles, lines);
 endtask
 
 // Wait of a read burst that conflicts with a row-hit stream under urgent
@@ -977,7 +1020,8 @@ endfunction
 // limit is the bound of the specification and the hit bank must be refreshed.
 //
 // With +BOUND the reads under urgent REFpb must also finish within
-// conflict_read_bound, which is derived independently and is tighter.
+// conflict_read_bound, which is derived from the scheduling and refresh rules
+// alone and fails where those rules give no bound.
 // +REFI shortens tREFI so that more reads meet a round, and +SAMPLES sets
 // the number of conflicting reads per port.
 task automatic test_sched_starve();
@@ -1007,7 +1051,7 @@ task automatic test_sched_starve();
   pick_storm_banks(1, 2);
   age_cap = int'(sched_sched0[7:0]);
   limit = per_bank ? refpb_conflict_limit(age_cap, 10) : 2 * age_cap + 100;
-  if (bounded) conflict_read_bound(refpb_limit);
+  if (bounded) conflict_read_bound(10, refpb_limit);
   start = cycle;
   worst = 0;
   samples = 0;
@@ -1055,7 +1099,9 @@ task automatic test_sched_starve();
   if (per_bank && bounded) begin
     $display("tb_hbmc: conflicting read under urgent REFpb: worst wait %0d cycles, bound %0d",
              worst, refpb_limit);
-    if (worst > refpb_limit)
+    if (refpb_limit < 0)
+      tb_fail("no bound on a conflicting read: urgent REFpb rounds outlast tREFI");
+    else if (worst > refpb_limit)
       tb_fail($sformatf(
               "a conflicting read waited %0d cycles under urgent REFpb, bound %0d", worst,
               refpb_limit));
