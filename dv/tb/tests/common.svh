@@ -125,6 +125,7 @@ task automatic run_named_test(string name);
     "grant_mrs_refresh": test_grant_mrs_refresh();
     "grant_pde_act": test_grant_pde_act();
     "grant_spill": test_grant_spill();
+    "refi_change": test_refi_change();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

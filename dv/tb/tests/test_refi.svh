@@ -1,0 +1,292 @@
+// tREFI cut and restored under traffic, checked by the channel models and
+// the command log
+
+// What a legal change is. The specification keeps the postponement limit
+// for any tREFI above the time a fallback REFab needs (about 450 CK with the
+// standard set), and counts a committed change from the last charge, so a
+// cut charges at once every new tREFI that the count already holds. It says
+// nothing more about which changes are allowed. We therefore take the limit
+// of 8 postponed REFab at any time from the HBM3 operations chapter, section
+// 6.3.2.5, and allow a cut only when the charges it can make at once, added
+// to the urgency level and one charge that arrives before the urgent refresh
+// is granted, stay within 8.
+localparam int REFI_FALLBACK_CK = 450;
+localparam int REFI_MAX_POSTPONED = 8;
+localparam int REFI_MAX_PER_WINDOW = 9;
+
+function automatic bit refi_change_legal(int from_ck, int to_ck, int urgent);
+  int at_once;
+  if (to_ck <= REFI_FALLBACK_CK || from_ck <= REFI_FALLBACK_CK) return 0;
+  at_once = (to_ck < from_ck) ? (from_ck - 1) / to_ck : 0;
+  return urgent + 1 + at_once <= REFI_MAX_POSTPONED;
+endfunction
+
+// tREFI in force from each half on, as the channel models take it
+longint refi_from_half[$];
+int refi_value_ck[$];
+
+// Writes T_REFI alone and updates every channel. Each channel model takes the
+// new value when its UPDATE_BUSY bit is seen low, which is a few cycles after
+// the controller's commit, so for a cut the model charges up to that late.
+task automatic refi_commit(int refi_ck);
+  bit [31:0] value;
+  bit [NUM_CHANNELS-1:0] pending;
+  int waited;
+  apb.write(REG_T_REFI, 32'(refi_ck));
+  apb.write(REG_UPDATE, 32'((1 << NUM_CHANNELS) - 1));
+  repeat (2) @(posedge clk);
+  pending = '1;
+  waited  = 0;
+  while (pending != '0 && waited < 50_000) begin
+    apb.read(REG_STATUS, value);
+    waited += 3;
+    foreach (channels[c]) begin
+      if (pending[c] && !value[STATUS_UPDATE_BUSY_SHIFT+c]) begin
+        timing_t t;
+        t = channel_timing[c];
+        t.refi = REFI_BITS'(refi_ck);
+        channels[c].set_timing(t);
+        channel_timing[c] = t;
+        pending[c] = 1'b0;
+      end
+    end
+  end
+  refi_from_half.push_back(HALVES_PER_CYCLE * cycle);
+  refi_value_ck.push_back(refi_ck);
+  if (pending != '0) tb_fail($sformatf("tREFI update to %0d CK did not finish", refi_ck));
+  $display("tb_hbmc: cycle %0d: tREFI %0d CK committed", cycle, refi_ck);
+endtask
+
+// REFpb rounds of every channel from the command log, counted from one half
+// on. A round closes when all 16 banks of its SID are refreshed, or is cut
+// short by a REFab. A bank refreshed twice in one round counts as a repeat.
+// The whole log is followed, so a round open at from_half is judged whole.
+function automatic void refi_rounds(longint from_half, output int complete, output int cut_short,
+                                    output int repeats);
+  complete  = 0;
+  cut_short = 0;
+  repeats   = 0;
+  foreach (decoders[c]) begin
+    logic [BANKS_PER_SID-1:0] round[2][1 << MAX_SID_BITS];
+    for (int pc = 0; pc < 2; pc++)
+      for (int sid = 0; sid < (1 << MAX_SID_BITS); sid++) round[pc][sid] = '0;
+    foreach (decoders[c].log[k]) begin
+      cmd_entry_t e;
+      int sid;
+      int bank;
+      e = decoders[c].log[k];
+      if (e.kind == DEC_REFAB) begin
+        for (int other = 0; other < (1 << MAX_SID_BITS); other++) begin
+          if (round[e.pc][other] != '0 && e.half >= from_half) cut_short++;
+          round[e.pc][other] = '0;
+        end
+      end
+      if (e.kind != DEC_REFPB) continue;
+      sid  = int'(e.bank) / BANKS_PER_SID;
+      bank = int'(e.bank) % BANKS_PER_SID;
+      if (round[e.pc][sid][bank]) repeats++;
+      round[e.pc][sid][bank] = 1'b1;
+      if (&round[e.pc][sid]) begin
+        if (e.half >= from_half) complete++;
+        round[e.pc][sid] = '0;
+      end
+    end
+  end
+endfunction
+
+function automatic longint refi_halves_at(longint half);
+  longint halves;
+  halves = 2 * longint'(standard_timing().refi);
+  foreach (refi_from_half[k]) if (refi_from_half[k] <= half) halves = 2 * longint'(refi_value_ck[k]);
+  return halves;
+endfunction
+
+// Payments per SID from the command log, each REFab paying every SID of its
+// PC and each completed REFpb round its own SID. The HBM3 operations chapter
+// (section 6.3.2.5) allows at most 9 REFRESH in any tREFI. Across a change we
+// take the tREFI in force at each payment and count the payments before it
+// within that span. The channel model's ledger cannot do this after a longer
+// tREFI, because it keeps only the payments within the tREFI in force when
+// they were made.
+function automatic int refi_window_excess(output int most);
+  int excess;
+  excess = 0;
+  most   = 0;
+  foreach (decoders[c]) begin
+    longint paid[2][1 << MAX_SID_BITS][$];
+    logic [BANKS_PER_SID-1:0] round[2][1 << MAX_SID_BITS];
+    for (int pc = 0; pc < 2; pc++)
+      for (int sid = 0; sid < (1 << MAX_SID_BITS); sid++) begin
+        round[pc][sid] = '0;
+        paid[pc][sid].delete();
+      end
+    foreach (decoders[c].log[k]) begin
+      cmd_entry_t e;
+      int sid;
+      e = decoders[c].log[k];
+      if (e.kind == DEC_REFAB) begin
+        for (int other = 0; other < (1 << SID_BITS); other++) begin
+          round[e.pc][other] = '0;
+          paid[e.pc][other].push_back(e.half);
+        end
+      end
+      if (e.kind != DEC_REFPB) continue;
+      sid = int'(e.bank) / BANKS_PER_SID;
+      round[e.pc][sid][int'(e.bank)%BANKS_PER_SID] = 1'b1;
+      if (&round[e.pc][sid]) begin
+        round[e.pc][sid] = '0;
+        paid[e.pc][sid].push_back(e.half);
+      end
+    end
+    for (int pc = 0; pc < 2; pc++)
+      for (int sid = 0; sid < (1 << SID_BITS); sid++)
+        foreach (paid[pc][sid][i]) begin
+          int count;
+          longint span;
+          span  = refi_halves_at(paid[pc][sid][i]);
+          count = 0;
+          for (int j = i; j >= 0 && paid[pc][sid][j] > paid[pc][sid][i] - span; j--) count++;
+          if (count > most) most = count;
+          if (count > REFI_MAX_PER_WINDOW) begin
+            if (excess == 0)
+              $display("tb_hbmc: channel %0d PC%0d SID%0d: payment %0d of a tREFI of %0d CK at T%0d",
+                       c, pc, sid, count, span / 2, paid[pc][sid][i] / 2);
+            excess++;
+          end
+        end
+  end
+  return excess;
+endfunction
+
+// REFpb rounds of channel 0, followed through the command log as it grows
+int refi_scan_next;
+logic [BANKS_PER_SID-1:0] refi_scan_round[2][1 << MAX_SID_BITS];
+
+// True while a REFpb round of channel 0 has some but not all of its banks
+// done
+function automatic bit refi_round_open();
+  for (; refi_scan_next < decoders[0].log.size(); refi_scan_next++) begin
+    cmd_entry_t e;
+    int sid;
+    e = decoders[0].log[refi_scan_next];
+    if (e.kind == DEC_REFAB)
+      for (int other = 0; other < (1 << MAX_SID_BITS); other++) refi_scan_round[e.pc][other] = '0;
+    if (e.kind != DEC_REFPB) continue;
+    sid = int'(e.bank) / BANKS_PER_SID;
+    refi_scan_round[e.pc][sid][int'(e.bank)%BANKS_PER_SID] = 1'b1;
+    if (&refi_scan_round[e.pc][sid]) refi_scan_round[e.pc][sid] = '0;
+  end
+  for (int pc = 0; pc < 2; pc++)
+    for (int sid = 0; sid < (1 << MAX_SID_BITS); sid++)
+      if (refi_scan_round[pc][sid] != '0) return 1;
+  return 0;
+endfunction
+
+// Waits for the point of a change: in REFpb mode a round of channel 0 partly
+// done, in REFab mode the last sixteenth of channel 0's tREFI, where a cut
+// finds the most CK already counted. In REFpb mode we first wait up to two
+// intervals for a partial round in the last quarter, and then take any
+// partial round. The commit follows about 36 cycles later.
+task automatic refi_wait_change_point(bit per_bank, int refi_cycles, string what,
+                                      inout int worst);
+  int phase_worst;
+  for (int n = 0; n < 4 * refi_cycles; n++) begin
+    longint remaining;
+    bit late;
+    remaining = channels[0].refresh_next_due() - HALVES_PER_CYCLE * cycle;
+    late = remaining > 0 && remaining < HALVES_PER_CYCLE * refi_cycles / (per_bank ? 4 : 16);
+    if ((per_bank && refi_round_open() && (late || n >= 2 * refi_cycles)) ||
+        (!per_bank && late)) begin
+      $display("tb_hbmc: cycle %0d: %s with %0d CK of channel 0's tREFI left%s", cycle, what,
+               remaining / 2, per_bank ? " and a REFpb round of channel 0 partly done" : "");
+      return;
+    end
+    run_and_watch_debt(1, phase_worst);
+    if (phase_worst > worst) worst = phase_worst;
+  end
+  tb_fail($sformatf("%s: no change point found in %0d cycles", what, 4 * refi_cycles));
+endtask
+
+// +PER_BANK selects REFpb mode, +LONG and +SHORT the two tREFI in CK and
+// +URGENT the urgency level. The cut and the return both land mid-round in
+// REFpb mode and late in the interval in REFab mode.
+task automatic test_refi_change();
+  int per_bank;
+  int long_ck;
+  int short_ck;
+  int urgent;
+  int worst;
+  int phase_worst;
+  int alarms;
+  int complete;
+  int cut_short;
+  int repeats;
+  int excess;
+  int most_in_window;
+  longint start_half;
+  longint cut_half;
+  per_bank = 0;
+  long_ck  = 8000;
+  short_ck = 2000;
+  void'($value$plusargs("PER_BANK=%d", per_bank));
+  void'($value$plusargs("LONG=%d", long_ck));
+  void'($value$plusargs("SHORT=%d", short_ck));
+  urgent = per_bank ? 1 : 4;
+  void'($value$plusargs("URGENT=%d", urgent));
+  if (!refi_change_legal(long_ck, short_ck, urgent) ||
+      !refi_change_legal(short_ck, long_ck, urgent))
+    $fatal(1, "tREFI %0d to %0d CK at URGENT %0d is not a legal change", long_ck, short_ck,
+           urgent);
+
+  reset_dut();
+  refi_from_half.delete();
+  refi_value_ck.delete();
+  refi_scan_next = 0;
+  for (int pc = 0; pc < 2; pc++)
+    for (int sid = 0; sid < (1 << MAX_SID_BITS); sid++) refi_scan_round[pc][sid] = '0;
+  init_zeroed(4096);
+  apb.write(REG_REFRESH, refresh_value(per_bank, urgent, 0, 0, 0));
+  refi_commit(long_ck);
+  foreach (masters[p]) masters[p].set_backpressure(20, 90, 2, 0);
+  background_traffic(8000);
+  start_half = HALVES_PER_CYCLE * cycle;
+  worst = 0;
+
+  // Long tREFI, then the cut
+  run_and_watch_debt(2 * long_ck / CK_PER_CYCLE, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+  refi_wait_change_point(per_bank, long_ck / CK_PER_CYCLE, "cut of tREFI", worst);
+  refi_commit(short_ck);
+  cut_half = HALVES_PER_CYCLE * cycle;
+  run_and_watch_debt(6 * short_ck / CK_PER_CYCLE, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+
+  // Back to the long tREFI
+  refi_wait_change_point(per_bank, short_ck / CK_PER_CYCLE, "return of tREFI", worst);
+  refi_commit(long_ck);
+  run_and_watch_debt(2 * long_ck / CK_PER_CYCLE, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+
+  drop_unsent();
+  wait_idle(50_000, "traffic across tREFI changes");
+  err_count(EVT_REFRESH_ALARM, alarms);
+  refi_rounds(cut_half, complete, cut_short, repeats);
+  excess = refi_window_excess(most_in_window);
+  $display("tb_hbmc: tREFI %0d to %0d CK and back, %s, URGENT %0d: largest debt %0d, REFRESH_ALARM %0d",
+           long_ck, short_ck, per_bank ? "REFpb" : "REFab", urgent, worst, alarms);
+  $display("tb_hbmc: from the cut on, %0d REFpb rounds complete, %0d cut short by REFab, %0d repeated banks",
+           complete, cut_short, repeats);
+  $display("tb_hbmc: at most %0d payments of a SID within one tREFI, %0d payments past %0d",
+           most_in_window, excess, REFI_MAX_PER_WINDOW);
+  foreach (decoders[c])
+    $display("tb_hbmc: channel %0d: %0d REFab and %0d REFpb from the first change", c,
+             decoders[c].count(DEC_REFAB, -1, start_half, ALL_TIME),
+             decoders[c].count(DEC_REFPB, -1, start_half, ALL_TIME));
+  if (worst > REFI_MAX_POSTPONED) tb_fail($sformatf("refresh debt reached %0d", worst));
+  if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+  if (excess != 0)
+    tb_fail($sformatf("%0d payments were over %0d within one tREFI", excess, REFI_MAX_PER_WINDOW));
+  if (repeats != 0) tb_fail($sformatf("%0d REFpb repeated a bank within its round", repeats));
+  if (per_bank && complete == 0) tb_fail("no REFpb round completed after the cut");
+  if (model.checked_bytes == 0) tb_fail("no read data was compared");
+endtask
