@@ -201,6 +201,7 @@ module tb_hbmc
   `include "tests/test_train.svh"
   `include "tests/test_grant.svh"
   `include "tests/test_refi.svh"
+  `include "tests/test_reset_edges.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -126,6 +126,7 @@ task automatic run_named_test(string name);
     "grant_pde_act": test_grant_pde_act();
     "grant_spill": test_grant_spill();
     "refi_change": test_refi_change();
+    "reset_edges": test_reset_edges();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
