@@ -1,7 +1,8 @@
 // Reset with every port and the register port in mid-transfer, then the
 // first accepting cycle of each port
 
-// Every output that must be idle while rst_n is low
+// Every output that must be idle while rst_n is low, apart from the command
+// bus, which the decoders follow
 function automatic void reset_outputs_idle(string when);
   if (apb_if.pready) tb_fail($sformatf("%s: PREADY high in reset", when));
   if (irq) tb_fail($sformatf("%s: irq high in reset", when));
@@ -21,6 +22,7 @@ task automatic test_reset_edges();
   int open_bursts;
   int compared;
   longint release_cycle;
+  longint reset_cycle;
   bit apb_done;
   bit exact_edge;
 
@@ -62,6 +64,7 @@ task automatic test_reset_edges();
   open_bursts = 0;
   foreach (masters[p]) open_bursts += masters[p].in_flight();
   $display("tb_hbmc: reset asserted at cycle %0d with %0d bursts open", cycle, open_bursts);
+  reset_cycle = cycle;
   #1ps;
   reset_outputs_idle("just after rst_n fell");
   hold = $urandom_range(12, 3);
@@ -93,6 +96,17 @@ task automatic test_reset_edges();
   @(negedge clk);
   rst_n = 1'b1;
   release_cycle = cycle;
+
+  // Only RNOP and CNOP on the command bus from the first edge in reset to
+  // the release
+  foreach (decoders[c])
+    for (int kind = DEC_ACT; kind <= DEC_MRS; kind++) begin
+      cmd_kind_e named;
+      named = cmd_kind_e'(kind);
+      if (decoders[c].count(named, -1, HALVES_PER_CYCLE * (reset_cycle + 1),
+                            HALVES_PER_CYCLE * (release_cycle + 1)) != 0)
+        tb_fail($sformatf("channel %0d: %s on the command bus in reset", c, named.name()));
+    end
 
   // The interrupted APB read completes after the release
   for (int n = 0; n < 8 && !apb_done; n++) @(posedge clk);
