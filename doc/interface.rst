@@ -501,9 +501,11 @@ There is one clock domain. While ``rst_n`` is low, every ready and valid output
 is low, ``phy_reset_n`` is low, the command bus carries RNOP and CNOP with valid
 parity, and every register returns to its reset value. A reset drops every
 queued and in-flight transaction; a master must not expect a response to a
-request that was outstanding when reset was asserted. The release is
-synchronized, so the first cycle in which a port can accept a transfer is the
-second rising edge of ``clk`` after ``rst_n`` rises.
+request that was outstanding when reset was asserted. The release passes a
+two-stage synchronizer and the AXI readies come from registers, so the first
+rising edge of ``clk`` at which an AXI port can accept an address is the fourth
+after ``rst_n`` rises. At the second edge the logic behind the ports is still
+in reset.
 
 After reset the AXI ports accept requests at once. Requests wait in the port or
 the queues until initialization (one write of the control register) has brought

@@ -115,8 +115,8 @@ task automatic test_reset_edges();
     tb_fail($sformatf("APB read open across reset: %h, PSLVERR %0d", id_value, id_error));
   wait fork;
 
-  // The interface gives the second rising edge after the release as the
-  // first that can take a transfer, and the ports accept at once after
+  // The interface gives the fourth rising edge after the release as the
+  // first that can take an address, and the ports accept at once after
   // reset. +EDGE=1 holds AR and AW to that edge, otherwise they must only
   // come no earlier and within eight cycles.
   repeat (8) @(posedge clk);
@@ -128,8 +128,8 @@ task automatic test_reset_edges();
     if (first[k].t_addr < 0)
       tb_fail($sformatf("%s: address not accepted within 8 cycles of the release",
                         first[k].describe()));
-    else if (accepted < 1 || (exact_edge && accepted != 1))
-      tb_fail($sformatf("%s: address accepted at rising edge %0d after the release, want 2",
+    else if (accepted < 3 || (exact_edge && accepted != 3))
+      tb_fail($sformatf("%s: address accepted at rising edge %0d after the release, want 4",
                         first[k].describe(), accepted + 1));
   end
 
