@@ -74,6 +74,7 @@
 //   set_raa_limit_always(on)        check RAAMMT also where RFM is not recognized
 //   set_refresh_device(refresh_cfg_t)   the same, from the refresh registers
 //   set_storage_init(random, seed)  never-written bursts read random or zero
+//   set_train_row(pc, enable, row)  reserved training row, which names a wake
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
 //   set_wdqs_period(pc, half_ck)    codes per half CK, 0 for a single edge
 //   set_wdqs_noise(pc, width, percent)
@@ -222,22 +223,35 @@ module hbm3_channel_model
   cmd_e cover_exit;
   bit cover_exit_pending;
 
-  function automatic string wake_class(cmd_e cmd);
+  // Reserved training row of each PC, as the testbench programs it
+  bit train_row_valid[MAX_PCS] = '{1'b0, 1'b0};
+  int train_row[MAX_PCS] = '{0, 0};
+
+  // An alignment starts with the MR8 write that sets WDQS2CK and a deskew
+  // window with the ACT of bank 0 on the reserved row
+  function automatic string wake_class(cmd_e cmd, int pc, int bank, int row, int mr_addr,
+                                       int mr_op);
     case (cmd)
-      CMD_MRS: return "mrs";
+      CMD_MRS: return (mr_addr == 8 && mr_op[cfg.wdqs2ck_bit]) ? "training" : "mrs";
       CMD_REFAB, CMD_REFPB, CMD_RFMAB, CMD_RFMPB: return "refresh";
       CMD_PDE, CMD_SRE: return "entry";
+      CMD_ACT:
+      return (train_row_valid[pc] && bank == 0 && row == train_row[pc]) ? "training" : "traffic";
       default: return "traffic";
     endcase
   endfunction
 
-  function automatic void cover_command(cmd_e cmd, int pc, int mr_addr, longint half);
+  function automatic void cover_command(cmd_e cmd, int pc, int bank, int row, int mr_addr,
+                                        int mr_op, longint half);
     longint start = (cmd == CMD_ACT) ? half - 2 : half;
     int slot = int'(start % HALVES_PER_CYCLE);
 
-    // The next command after PDX or SRX names the wake
-    if (cover_exit_pending && !(cmd inside {CMD_PDX, CMD_SRX})) begin
-      tb_cover_pkg::hit($sformatf("wake_%s_%s", cover_exit.name(), wake_class(cmd)));
+    // The next command after PDX or SRX names the wake. Precharges are passed
+    // over, because an update or an alignment closes the banks first.
+    if (cover_exit_pending && !(cmd inside {CMD_PDX, CMD_SRX, CMD_PREPB, CMD_PREAB})) begin
+      tb_cover_pkg::hit(
+          $sformatf("wake_%s_%s", cover_exit.name(), wake_class(cmd, pc, bank, row, mr_addr, mr_op)
+          ));
       cover_exit_pending = 1'b0;
     end
 
@@ -277,7 +291,7 @@ module hbm3_channel_model
     entry.mr_addr = mr_addr;
     entry.mr_op = mr_op;
     entry.half = half;
-    cover_command(cmd, pc, mr_addr, half);
+    cover_command(cmd, pc, bank, row, mr_addr, mr_op, half);
     command_log.push_back(entry);
     if (command_log.size() > log_limit) void'(command_log.pop_front());
   endfunction
@@ -635,7 +649,10 @@ module hbm3_channel_model
         driven.dpar = phy_wr[pc].dpar[slot];
         dpar_error = data_bus.write_ui_step(pc, ui, phy_wr[pc].valid[slot] === 1'b1, driven,
                                             phy_delay[pc], mr[0][5]);
-        if (dpar_error && !wdqs_training()) derr_next[pc][slot/UI_PER_CK] = 1'b1;
+        if (dpar_error && !wdqs_training()) begin
+          derr_next[pc][slot/UI_PER_CK] = 1'b1;
+          tb_cover_pkg::hit("dpar_write_error");
+        end
 
         captured = data_bus.read_ui_step(pc, ui, phy_rd_en[pc][slot] === 1'b1, phy_delay[pc]);
         read_next[pc].valid[slot] = (phy_rd_en[pc][slot] === 1'b1);
@@ -805,6 +822,11 @@ module hbm3_channel_model
     cfg.random_init = random_init;
     cfg.seed = seed;
     set_config(cfg);
+  endfunction
+
+  function automatic void set_train_row(int pc, bit enable, int row);
+    train_row_valid[pc] = enable;
+    train_row[pc] = row;
   endfunction
 
   function automatic void set_wdqs2ck_bit(int op_bit);

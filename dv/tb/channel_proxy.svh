@@ -31,7 +31,8 @@ virtual class channel_proxy;
   pure virtual function bit bank_open(int pc, int bank);
   // 0 active, 1 power-down, 2 self-refresh
   pure virtual function int power_state();
-  // Training: WDQS edge, deskew eyes and the WDQS pulse counters
+  // Training: reserved row, WDQS edge, deskew eyes and the WDQS pulse counters
+  pure virtual function void set_train_row(int pc, bit enable, int row);
   pure virtual function void set_wdqs2ck_bit(int op_bit);
   pure virtual function void set_wdqs_edge(int pc, int code);
   pure virtual function void set_wdqs_period(int pc, int half_ck);

@@ -94,6 +94,10 @@ module tb_channel_proxy
       return int'(u_model.power_state());
     endfunction
 
+    function void set_train_row(int pc, bit enable, int row);
+      u_model.set_train_row(pc, enable, row);
+    endfunction
+
     function void set_wdqs2ck_bit(int op_bit);
       u_model.set_wdqs2ck_bit(op_bit);
     endfunction

@@ -301,6 +301,7 @@ task automatic enable_train_row(int port, int row, bit enable = 1);
   apb.write(reg_port(port, PORT_MAP_TRAIN), (enable ? MAP_TRAIN_EN : 0) | 32'(row));
   model.maps[port].train_row_en = enable;
   model.maps[port].train_row = ROW_BITS'(row);
+  channels[port/2].set_train_row(port % 2, enable, row);
 endtask
 
 task automatic write_deskew_codes(int port, int write_code[DESKEW_GROUPS],
