@@ -200,6 +200,7 @@ module tb_hbmc
   `include "tests/test_power.svh"
   `include "tests/test_train.svh"
   `include "tests/test_grant.svh"
+  `include "tests/test_points.svh"
 
   initial begin
     rst_n = 1'b0;

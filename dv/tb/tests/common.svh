@@ -125,6 +125,11 @@ task automatic run_named_test(string name);
     "grant_mrs_refresh": test_grant_mrs_refresh();
     "grant_pde_act": test_grant_pde_act();
     "grant_spill": test_grant_spill();
+    "points_mrs": test_points_mrs();
+    "points_wake": test_points_wake();
+    "points_rfm_pairs": test_points_rfm_pairs();
+    "points_dpar_write": test_points_dpar_write();
+    "points_deskew_wake": test_points_deskew_wake();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
