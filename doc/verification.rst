@@ -570,13 +570,18 @@ there that is hit fails it too. The lines come from the Verilator runs of
 ``make coverage``, because Verilator's ``get_coverage()`` returns 0 for
 covergroups.
 
-The testbench names a wake by what the channel does next: traffic, an MRS,
-a refresh or RFM, or a self-refresh entry after a power-down exit. Training
-and host traffic both show as traffic, and an SR_EXIT shows as the refresh
-that pays the debt of the stay. "RFM blocked" is a bank at RAAIMT on a
-device that Table 37 says ignores RFM, where the controller must not send
-one. An MRS counts as under traffic within 200 cycles of a column command
-of its channel.
+The testbench names a wake by the first command after PDX or SRX that is not
+a precharge: traffic, an MRS, a refresh or RFM, training, or a self-refresh
+entry after a power-down exit. Precharges are passed over because an update
+closes the banks before its first MRS. Training is an MR8 write that sets
+WDQS2CK, or an ACT to bank 0 on the reserved row, which the testbench passes
+to the channel model whenever it programs MAP_TRAIN. An update shows as an
+MRS, and an SR_EXIT shows as the refresh that pays the debt of the stay, or
+as traffic when the stay was too short to owe one. "RFM blocked" is a bank at
+RAAIMT on a device that Table 37 says ignores RFM, where the controller must
+not send one. An MRS counts as under traffic within 200 cycles of a column
+command of its channel. A write DPAR error is a write UI whose parity the
+channel model finds wrong at its pins, which it answers with DERR.
 
 .. list-table:: Planned cover points (``dv/coverage/cover_points.txt``)
    :header-rows: 1
@@ -612,11 +617,11 @@ of its channel.
      - data lanes, from the injected faults
    * - DBI state resets, DPAR errors
      - ``dbi_reset_write_to_read``, ``dbi_reset_mrs``, ``dbi_reset_srx``,
-       ``dpar_read_error``
+       ``dpar_read_error``, ``dpar_write_error``
      - data lanes and channel model
    * - power-down and self-refresh entries and wakes
      - ``row_CMD_PDE``, ``row_CMD_SRE``, ``row_CMD_PDX``, ``row_CMD_SRX``,
-       ``wake_CMD_PDX_*`` (traffic, MRS, refresh, entry),
+       ``wake_CMD_PDX_*`` (traffic, MRS, refresh, training, entry),
        ``wake_CMD_SRX_*`` (traffic, MRS, refresh)
      - channel model
    * - training outcomes
@@ -626,7 +631,7 @@ of its channel.
      - ``axi_read_*`` and ``axi_write_*`` for INCR, WRAP, FIXED and narrow
      - AXI master
    * - backpressure on every channel
-     - ``stall_aw_portN`` and the same for W, AR, R and B, ports 0 to 3
+     - ``stall_aw_portN`` and the same for W, AR, R and B, ports 0 to 7
      - AXI master
    * - exclusive pass and fail
      - ``exclusive_pass``, ``exclusive_fail``
@@ -636,11 +641,83 @@ of its channel.
        ``hazard_partial_write`` (RMW)
      - AXI master with the reference model
 
-No point has been counted over the lists on this revision, because the
-coverage run did not end, so ``dv/coverage/uncovered_points.txt`` is still
-empty and every point that the run does not reach will fail it until it is
-listed there with its reason or reached by a test. The three sample tests
-above hit 20 of the 145 points.
+The tests ``top_points_*`` (``dv/tb/tests/test_points.svh``) reach the
+points that the other tests left unhit. They run in the small build, with
+the reference model and the channel models checking as in every other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+     - Points it adds
+   * - ``top_points_mrs_small``
+     - two updates of MR0 to MR4 and MR6 with both ports busy, the first
+       raising RL, WL and the auto-precharge values and turning DBI and DPAR
+       on
+     - ``mrs_mr4_under_traffic``, ``mrs_mr6_under_traffic``
+   * - ``top_points_wake_small``
+     - an update in power-down, an SR_EXIT with read DBI on, and an update in
+       self-refresh
+     - ``wake_CMD_PDX_mrs``, ``wake_CMD_SRX_mrs``, ``dbi_reset_srx``
+   * - ``top_points_rfm_pairs_small``
+     - reads that each need an ACT on both PCs of a device that recognizes
+       RFM, with rows closed after 3 idle cycles
+     - ``pair_CMD_RFMPB+PREPB_other_pc``
+   * - ``top_points_dpar_write_small``
+     - host writes with group T1 off its write eye, so that the device sees
+       a DPAR error in every UI, and a check that the controller logs one
+       DERR event per cycle with DERR on the port
+     - ``dpar_write_error``
+   * - ``top_points_deskew_wake_small``
+     - a deskew sweep of port 0 whose 200-cycle gaps are longer than a
+       20-cycle power-down idle time, so that each window wakes the channel
+     - ``wake_CMD_PDX_training`` from a deskew window
+
+``make coverage`` has not yet run to its end, so no count of the coverage
+run exists. Summed by the coverage report's cover-point code over the logs
+of a full ``make test`` of revision 27b248a, without the ``model_*`` tests,
+together with ``top_points_*`` and the small-build power and training tests
+run again on this revision, 158 of the 167 points are hit. The other 9 are
+the pairings in the table below. Those logs include the four-channel build,
+which stalls ports 4 to 7, but the coverage run's large build has two
+channels, so ``dv/coverage/uncovered_points.txt`` lists the 20 stall points
+of ports 4 to 7 with that reason beside the 9 pairings. That leaves 138
+points for the coverage run to hit. Some
+points are hit by one test only: ``pair_CMD_ACT+PREAB_other_pc`` and
+``pair_CMD_PREAB+PREPB_other_pc`` by the slot packer's random test
+``cmd_model_small_random``, and most points of the table above by their own
+test.
+
+The Table 32 pairings that no test reaches follow from how the controller
+places row commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Reason
+   * - ``pair_CMD_PREPB+PREPB_same_pc``, ``pair_CMD_REFPB+PREPB_same_pc``,
+       ``pair_CMD_RFMPB+PREPB_same_pc``
+     - Not reachable. A PC places at most one row command per cycle, and only
+       an ACT reaches into the next cycle, so a falling half beside the PC's
+       own PREpb, REFpb or RFMpb never holds a second command of that PC.
+   * - ``pair_CMD_RFMAB+PREPB_other_pc``, ``pair_CMD_RFMAB+PREAB_other_pc``
+     - Not reached. In every top-level log RFMab comes only from the drain
+       of an ARFM change, and the refresh unit sends RFMpb for a bank at
+       RAAIMT. The drain follows the PREab of both PCs in one CK with both
+       queues quiesced, as the frames of 48 ARFM changes at a sweep of
+       delays showed.
+   * - ``pair_CMD_PREPB+PREAB_other_pc``, ``pair_CMD_REFPB+PREAB_other_pc``,
+       ``pair_CMD_RFMPB+PREAB_other_pc``, ``pair_CMD_REFAB+PREAB_other_pc``
+     - Not reached. The reconfiguration sequencer sends the PREab of both PCs
+       in one CK, so a PREab of one PC alone comes only from a power-down
+       entry of an idle channel. A PC with an open bank gets its own PREab
+       ahead of its PREpb, and a refresh or RFM candidate cancels the entry,
+       so the pair needs a candidate in the one cycle that the power unit
+       sees late. Sweeps of 48 entries against an idle-close PREpb of the
+       other PC and of 60 against the tREFI boundary did not reach it, and
+       they were not kept as tests.
 
 Implementation
 --------------
