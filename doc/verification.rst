@@ -581,7 +581,10 @@ as traffic when the stay was too short to owe one. "RFM blocked" is a bank at
 RAAIMT on a device that Table 37 says ignores RFM, where the controller must
 not send one. An MRS counts as under traffic within 200 cycles of a column
 command of its channel. A write DPAR error is a write UI whose parity the
-channel model finds wrong at its pins, which it answers with DERR.
+channel model finds wrong at its pins, which it answers with DERR. A REFab
+inside a round can also be the fallback or a catch-up REFab, so the switch
+in mid-round is counted apart, at the APB write that clears REFRESH.PER_BANK
+while the refresh ledger of some PC holds a partly done round.
 
 .. list-table:: Planned cover points (``dv/coverage/cover_points.txt``)
    :header-rows: 1
@@ -600,8 +603,9 @@ channel model finds wrong at its pins, which it answers with DERR.
      - ``column_slot0_pc0`` to ``column_slot2_pc1``
      - channel model
    * - refresh modes and a switch in mid-round
-     - ``row_CMD_REFAB``, ``row_CMD_REFPB``, ``refab_inside_round``
-     - channel model and refresh ledger
+     - ``row_CMD_REFAB``, ``row_CMD_REFPB``, ``refab_inside_round``,
+       ``refresh_switch_in_round``
+     - channel model and refresh ledger, with the APB writes to REFRESH
    * - REFab postponement up to 8
      - ``refresh_owed1`` to ``refresh_owed8``
      - refresh ledger
@@ -677,14 +681,14 @@ the reference model and the channel models checking as in every other test.
 ``make coverage`` has not yet run to its end, so no count of the coverage
 run exists. Summed by the coverage report's cover-point code over the logs
 of a full ``make test`` of revision 27b248a, without the ``model_*`` tests,
-together with ``top_points_*`` and the small-build power and training tests
-run again on this revision, 158 of the 167 points are hit. The other 9 are
-the pairings in the table below. Those logs include the four-channel build,
-which stalls ports 4 to 7, but the coverage run's large build has two
-channels, so ``dv/coverage/uncovered_points.txt`` lists the 20 stall points
-of ports 4 to 7 with that reason beside the 9 pairings. That leaves 138
-points for the coverage run to hit. Some
-points are hit by one test only: ``pair_CMD_ACT+PREAB_other_pc`` and
+together with ``top_points_*``, ``top_refresh_modes_*`` and the small-build
+power and training tests run again on this revision, 159 of the 168 points
+are hit. The other 9 are the pairings in the table below. Those logs include
+the four-channel build, which stalls ports 4 to 7, but the coverage run's
+large build has two channels, so ``dv/coverage/uncovered_points.txt`` lists
+the 20 stall points of ports 4 to 7 with that reason beside the 9 pairings.
+That leaves 139 points for the coverage run to hit. Some points are hit by
+one test only: ``pair_CMD_ACT+PREAB_other_pc`` and
 ``pair_CMD_PREAB+PREPB_other_pc`` by the slot packer's random test
 ``cmd_model_small_random``, and most points of the table above by their own
 test.

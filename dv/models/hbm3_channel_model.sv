@@ -95,7 +95,8 @@
 //   violation_count(kind), violation_total(), last_violation()
 //   log_size(), log_entry(index), log_clear(), set_log_limit(entries)
 //                                   the log keeps the newest entries, 100000 by default
-//   refresh_debt(pc, sid), refresh_round_mask(pc, sid), refresh_window(pc, sid),
+//   refresh_debt(pc, sid), refresh_round_mask(pc, sid), refresh_round_open(pc),
+//   refresh_window(pc, sid),
 //   refresh_next_due()              half of the next tREFI accrual, -1 in
 //                                   self-refresh
 //   raa_count(pc, bank), arfm_level(), mr_value(address), now_half(),
@@ -968,6 +969,10 @@ module hbm3_channel_model
 
   function automatic int refresh_debt(int pc, int sid);
     return ledger.debt[pc][sid];
+  endfunction
+
+  function automatic bit refresh_round_open(int pc);
+    return ledger.round_open(pc);
   endfunction
 
   function automatic logic [BANKS_PER_SID-1:0] refresh_round_mask(int pc, int sid);

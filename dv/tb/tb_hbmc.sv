@@ -177,6 +177,22 @@ module tb_hbmc
     cycle <= cycle + 1;
   end
 
+  // A write to REFRESH that leaves REFpb mode while a round is partly done
+  bit refresh_per_bank;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_per_bank <= 1'b0;
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready && apb_if.pwrite &&
+                 !apb_if.pslverr && apb_if.paddr == APB_ADDR_BITS'(REG_REFRESH) &&
+                 apb_if.pstrb[0]) begin
+      if (refresh_per_bank && !apb_if.pwdata[0])
+        foreach (channels[c])
+        for (int pc = 0; pc < 2; pc++)
+        if (channels[c].refresh_round_open(pc)) tb_cover_pkg::hit("refresh_switch_in_round");
+      refresh_per_bank <= apb_if.pwdata[0];
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > watchdog_limit) begin
