@@ -87,9 +87,10 @@ task automatic test_points_wake();
 endtask
 
 // RFM under traffic on both PCs. PC0 alternates rows on four banks and PC1
-// walks all banks, one read per port every four cycles. Every read takes an
-// ACT, so RFMpb is frequent, and rows close after a short idle time, so
-// PREpb of one PC can meet an RFMpb of the other in one CK.
+// walks all banks, one read per port every 3 to 6 cycles, in both refresh
+// modes. Every read takes an ACT, so RFMpb is frequent, and rows close after
+// a short idle time, so PREpb of one PC can meet an RFMpb of the other in
+// one CK.
 task automatic test_points_rfm_pairs();
   foreach (channels[c]) begin
     channels[c].set_device_rfm(1, 0);
@@ -99,12 +100,12 @@ task automatic test_points_rfm_pairs();
   for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0008_1808);
   apb.write(REG_SCHED0, 32'h0001_0340);
   init_zeroed(4096);
-  for (int per_bank = 0; per_bank < 2; per_bank++) begin
-    apb.write(REG_REFRESH, refresh_value(per_bank, 4, 1, 0, 1));
+  for (int pace = 3; pace <= 6; pace++) begin
+    apb.write(REG_REFRESH, refresh_value(pace % 2, 4, 1, 0, 1));
     for (int n = 0; n < 400; n++) begin
       void'(read_line(0, dram_addr(0, n % 4, 1 + (n / 4) % 2, 0), n % 4));
       void'(read_line(1, dram_addr(1, n % 16, 1 + (n / 16) % 3, 0), n % 4));
-      repeat (4) @(posedge clk);
+      repeat (pace) @(posedge clk);
     end
     wait_idle(100_000);
   end
