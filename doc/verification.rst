@@ -621,7 +621,7 @@ while the refresh ledger of some PC holds a partly done round.
      - data lanes, from the injected faults
    * - DBI state resets, DPAR errors
      - ``dbi_reset_write_to_read``, ``dbi_reset_mrs``, ``dbi_reset_srx``,
-       ``dpar_read_error``, ``dpar_write_error``
+       ``dbi_reset_reset_n``, ``dpar_read_error``, ``dpar_write_error``
      - data lanes and channel model
    * - power-down and self-refresh entries and wakes
      - ``row_CMD_PDE``, ``row_CMD_SRE``, ``row_CMD_PDX``, ``row_CMD_SRX``,
@@ -677,17 +677,21 @@ the reference model and the channel models checking as in every other test.
      - a deskew sweep of port 0 whose 200-cycle gaps are longer than a
        20-cycle power-down idle time, so that each window wakes the channel
      - ``wake_CMD_PDX_training`` from a deskew window
+   * - ``top_points_dbi_reset_small``
+     - a controller reset with read and write DBI on, then reads of the lines
+       written before it and new writes with DBI on again
+     - ``dbi_reset_reset_n``
 
 ``make coverage`` has not yet run to its end, so no count of the coverage
 run exists. Summed by the coverage report's cover-point code over the logs
 of a full ``make test`` of revision 27b248a, without the ``model_*`` tests,
 together with ``top_points_*``, ``top_refresh_modes_*`` and the small-build
-power and training tests run again on this revision, 159 of the 168 points
+power and training tests run again on this revision, 160 of the 169 points
 are hit. The other 9 are the pairings in the table below. Those logs include
 the four-channel build, which stalls ports 4 to 7, but the coverage run's
 large build has two channels, so ``dv/coverage/uncovered_points.txt`` lists
 the 20 stall points of ports 4 to 7 with that reason beside the 9 pairings.
-That leaves 139 points for the coverage run to hit. Some points are hit by
+That leaves 140 points for the coverage run to hit. Some points are hit by
 one test only: ``pair_CMD_ACT+PREAB_other_pc`` and
 ``pair_CMD_PREAB+PREPB_other_pc`` by the slot packer's random test
 ``cmd_model_small_random``, and most points of the table above by their own

@@ -748,6 +748,7 @@ module hbm3_channel_model
       derr_next[pc] = '0;
     end
     if (phy_reset_n !== 1'b1) begin
+      if (mr[0][1:0] != 2'b00) tb_cover_pkg::hit("dbi_reset_reset_n");
       reset_device();
     end else begin
       decode_frame();

@@ -130,6 +130,7 @@ task automatic run_named_test(string name);
     "points_rfm_pairs": test_points_rfm_pairs();
     "points_dpar_write": test_points_dpar_write();
     "points_deskew_wake": test_points_deskew_wake();
+    "points_dbi_reset": test_points_dbi_reset();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

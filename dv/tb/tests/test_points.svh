@@ -192,3 +192,28 @@ task automatic test_points_deskew_wake();
   if (exits == 0) tb_fail("the channel never left power-down for a deskew window");
   apb.write(REG_PWR_IDLE, 0);
 endtask
+
+// A controller reset while read and write DBI are on, so that RESET_n clears
+// both DBIac states of the device. The lines written before the reset are
+// read back after it with DBI on again, and new writes follow, whose DBI the
+// channel model checks against its cleared write state.
+task automatic test_points_dbi_reset();
+  bit [AXI_ADDR_BITS-1:0] addr[16];
+  reset_dut();
+  init_zeroed(4096);
+  foreach (addr[n]) addr[n] = dram_addr(n % 2, n % 8, 1 + n / 8, n % 4);
+  update_channel(0, standard_timing(), 8'h03);
+  foreach (addr[n]) void'(write_line(n % 2, addr[n], n % 4));
+  foreach (addr[n]) void'(read_line(n % 2, addr[n], n % 4));
+  wait_idle(20_000, "traffic before the reset");
+  repeat (100) @(posedge clk);
+
+  reset_dut();
+  init_controller(0, 4096);
+  update_channel(0, standard_timing(), 8'h03);
+  foreach (addr[n]) void'(read_line(n % 2, addr[n], n % 4));
+  wait_idle(20_000, "reads after the reset");
+  foreach (addr[n]) void'(write_line(n % 2, addr[n], n % 4));
+  foreach (addr[n]) void'(read_line(n % 2, addr[n], n % 4));
+  wait_idle(20_000, "traffic after the reset");
+endtask
