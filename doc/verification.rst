@@ -714,8 +714,9 @@ places row commands:
      - Not reached. In every top-level log RFMab comes only from the drain
        of an ARFM change, and the refresh unit sends RFMpb for a bank at
        RAAIMT. The drain follows the PREab of both PCs in one CK with both
-       queues quiesced, as the frames of 48 ARFM changes at a sweep of
-       delays showed.
+       queues quiesced, also when one PC has every bank closed, as the
+       frames of 96 ARFM changes at a sweep of delays showed (a run not
+       kept as a test).
    * - ``pair_CMD_PREPB+PREAB_other_pc``, ``pair_CMD_REFPB+PREAB_other_pc``,
        ``pair_CMD_RFMPB+PREAB_other_pc``, ``pair_CMD_REFAB+PREAB_other_pc``
      - Not reached. The reconfiguration sequencer sends the PREab of both PCs
