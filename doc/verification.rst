@@ -681,6 +681,16 @@ the reference model and the channel models checking as in every other test.
      - a controller reset with read and write DBI on, then reads of the lines
        written before it and new writes with DBI on again
      - ``dbi_reset_reset_n``
+   * - ``top_points_deskew_dpar_small``
+     - a deskew sweep with write DPAR on in which T1 has a write eye of its
+       own, and a check that the DERR that the device raises in the windows
+       is not logged
+     - ``dpar_write_error`` inside deskew windows
+
+The last test exists because ``top_train_deskew_dpar_*`` never makes the
+device raise DERR. All its groups share one eye, so an off-eye write has all
+its pins received low and even parity, and its check that no DERR is logged
+during the windows cannot fail.
 
 ``make coverage`` has not yet run to its end, so no count of the coverage
 run exists. Summed by the coverage report's cover-point code over the logs

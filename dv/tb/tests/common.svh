@@ -131,6 +131,7 @@ task automatic run_named_test(string name);
     "points_dpar_write": test_points_dpar_write();
     "points_deskew_wake": test_points_deskew_wake();
     "points_dbi_reset": test_points_dbi_reset();
+    "points_deskew_dpar": test_points_deskew_dpar();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -217,3 +217,45 @@ task automatic test_points_dbi_reset();
   foreach (addr[n]) void'(read_line(n % 2, addr[n], n % 4));
   wait_idle(20_000, "traffic after the reset");
 endtask
+
+// A deskew sweep with write DPAR on in which group T1 has a write eye of its
+// own, so that some windows write T1 off its eye while the other groups are
+// on theirs. The device then sees DPAR errors and raises DERR, which the
+// controller must not log for frames sent on sweep codes. With every group
+// on one eye, all pins of an off-eye write are received low together and
+// their parity stays even, so the device would raise no DERR.
+task automatic test_points_deskew_dpar();
+  group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
+  deskew_sweep_t sweep;
+  int derr_before;
+  int derr_after;
+  int derr_cycles;
+  bit counting;
+  train_model_setup();
+  reset_dut();
+  init_zeroed(4096);
+  update_channel(0, standard_timing(), 8'h30);
+  enable_train_row(0, TRAIN_ROW);
+  same_eyes(eyes, make_eye(10, 30, 24, 50));
+  eyes[0][1] = make_eye(20, 40, 24, 50);
+  sweep = '{low: 0, high: 63, step: 1, coarse: 16};
+
+  err_count(EVT_DERR, derr_before);
+  derr_cycles = 0;
+  counting = 1;
+  fork
+    while (counting) begin
+      @(posedge clk);
+      if (counting && phy_derr[0] != '0) derr_cycles++;
+    end
+  join_none
+  deskew_round(32'h1, sweep, eyes, 256, 16, 1, "T1 on its own write eye, DPAR on");
+  counting = 0;
+  err_count(EVT_DERR, derr_after);
+  $display("tb_hbmc: %0d cycles with DERR during the sweep, %0d DERR events logged", derr_cycles,
+           derr_after - derr_before);
+  if (derr_cycles == 0) tb_fail("the device raised no DERR during the sweep");
+  if (derr_after != derr_before)
+    tb_fail($sformatf("%0d DERR events logged for frames on sweep codes", derr_after - derr_before
+            ));
+endtask
