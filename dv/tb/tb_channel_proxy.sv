@@ -58,6 +58,10 @@ module tb_channel_proxy
       return u_model.refresh_debt(pc, sid);
     endfunction
 
+    function bit refresh_round_open(int pc);
+      return u_model.refresh_round_open(pc);
+    endfunction
+
     function longint refresh_next_due();
       return u_model.refresh_next_due();
     endfunction
@@ -92,6 +96,10 @@ module tb_channel_proxy
 
     function int power_state();
       return int'(u_model.power_state());
+    endfunction
+
+    function void set_train_row(int pc, bit enable, int row);
+      u_model.set_train_row(pc, enable, row);
     endfunction
 
     function void set_wdqs2ck_bit(int op_bit);

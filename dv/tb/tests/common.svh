@@ -127,6 +127,13 @@ task automatic run_named_test(string name);
     "grant_spill": test_grant_spill();
     "refi_change": test_refi_change();
     "reset_edges": test_reset_edges();
+    "points_mrs": test_points_mrs();
+    "points_wake": test_points_wake();
+    "points_rfm_pairs": test_points_rfm_pairs();
+    "points_dpar_write": test_points_dpar_write();
+    "points_deskew_wake": test_points_deskew_wake();
+    "points_dbi_reset": test_points_dbi_reset();
+    "points_deskew_dpar": test_points_deskew_dpar();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
