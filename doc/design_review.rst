@@ -449,8 +449,8 @@ this revision.
    * - G2
      - ACT at T0 and a read with auto-precharge at T20 under the reset set: the device closes the bank at max(ACT + tRAS, RD + tRTP), so the next ACT is legal at T70. A reopen timer built only from RD + tRTP + tRP would allow T69.
      - high
-     - Holds: the next ACT went at T70 after a read and at the earliest legal half after a 64 B write. A 32 B write with a conflicting write queued got a separate PREpb instead of auto-precharge, which is legal but not what the specification says; it is in the known issues.
-     - ``top_grant_ap_reopen_*`` (fails on the 32 B write only)
+     - Holds: the next ACT went at T70 after a read and at the earliest legal half after a write. A 32 B write with a conflicting write queued first got a separate PREpb instead of auto-precharge, because its own entry still counted as a hit in its pick cycle. Such a write now waits one cycle in its window slot before it is offered, and carries auto-precharge.
+     - ``top_grant_ap_reopen_*``
    * - G3
      - A write and a read of one PC to two bank groups of one SID in one cycle's two column slots: the pair check names bank group and SID only, so tWTRS or tRTW between them could be missed, and also tCCDS programmed above 2 CK and a PREab beside a column burst of its PC.
      - high

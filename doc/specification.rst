@@ -209,12 +209,17 @@ queues hold at least a quarter of their depth and no queued request hits the
 row. The second rule exists because random reads need one ACT per line, and a
 separate PRE for every line would take a second row command of the PC in most
 cycles. We considered placing a PRE beside the same PC's ACT in one cycle
-instead, but that needs a second row candidate per PC and a second placement
-in G, while auto-precharge costs nothing on the row bus. With a light queue the
+instead, but that needs a second row candidate per PC and a second placement in
+G, while auto-precharge costs nothing on the row bus. With a light queue the
 row stays open, so the idle page-hit latency is unchanged. The hit summary used
-for this decision is that of the current cycle, because a request picked in
-the previous cycle is usually granted in this one and must not count as a hit
-of its own row.
+for this decision is that of the current cycle, because a request picked in the
+previous cycle is usually granted in this one and must not count as a hit of
+its own row. In the cycle of its own pick a request still counts, so a write of
+one 32 B burst is never offered in the cycle it is picked. It waits one cycle
+in its window slot, and a write with a write to another row of its bank queued
+behind it then carries auto-precharge. A read always issues both bursts, and
+the decision is made for the second one. An RMW fill of one burst is offered at
+once, because the write of its own entry follows on the same row.
 
 No precharge is sent to a bank with a request in the window or picked in this
 cycle, and no request is picked for a bank whose precharge was granted in this

@@ -6,8 +6,8 @@
 // in order and auto-precharge rides only on the last one. A free register
 // takes the oldest waiting slot, preferring a bank group other than the one
 // the other register is serving in the same SID, or the request picked in this
-// cycle. Bursts of one SID and two bank groups can follow each other every
-// 2 CK, while a change of SID waits tCCDR.
+// cycle unless that is a write of one burst. Bursts of one SID and two bank
+// groups can follow each other every 2 CK, while a change of SID waits tCCDR.
 module chw_txq_window
   import chw_pkg::*;
   import chw_txq_pkg::*;
@@ -60,6 +60,7 @@ module chw_txq_window
   logic pick_first_half;
   logic pick_single;
   logic pick_close;
+  logic pick_direct;
   logic [WINDOW_DEPTH-1:0] slot_first_half;
   logic [WINDOW_DEPTH-1:0] slot_single;
   logic [WINDOW_DEPTH-1:0] slot_close;
@@ -215,6 +216,10 @@ module chw_txq_window
     pick_first_half = !pick_req.bursts[0];
     pick_single = (pick_req.bursts != 2'b11);
     pick_close = close_allowed[pick_req.line.bank];
+    // A write of one burst waits a cycle in its slot before it is offered.
+    // In its pick cycle its own entry still counts as a hit of the row, which
+    // would keep auto-precharge off the burst on a known conflict.
+    pick_direct = !(pick_req.kind == KIND_WRITE && pick_single);
     for (int t = 0; t < WINDOW_DEPTH; t++) begin
       if (slot_valid_q[t] && slot_req_q[t].line.bank == pick_req.line.bank) pick_close = 1'b0;
     end
@@ -283,8 +288,8 @@ module chw_txq_window
         load_onehot[0] = oldest;
         load_slot[1]   = |oldest && |second;
         load_onehot[1] = second;
-        load_pick[0]   = !(|oldest);
-        load_pick[1]   = |oldest && !(|second);
+        load_pick[0]   = !(|oldest) && pick_direct;
+        load_pick[1]   = |oldest && !(|second) && pick_direct;
       end else begin
         // Beside a busy register only a request that can follow it 2 CK later
         // is loaded. Another one would not issue any sooner and would block
@@ -293,7 +298,7 @@ module chw_txq_window
           if (need[k]) begin
             load_slot[k]   = |(waiting & cand_other_group[k]);
             load_onehot[k] = preferred[k];
-            load_pick[k]   = !(|waiting);
+            load_pick[k]   = !(|waiting) && pick_direct;
           end
         end
       end

@@ -170,11 +170,6 @@ a test or a review.
   exists and the cover points that no test reaches are not listed with
   reasons. The training unit's bound checker stops Verilator 5.052 with an
   internal error, so the coverage builds leave it out.
-- `top_grant_ap_reopen_small` and `top_grant_ap_reopen_large` fail (marked
-  xfail). A 32 B write whose bank has a write to another row queued is not
-  given auto-precharge, and a separate PREpb closes the row at the half the
-  auto-precharge would have used. This is legal, but the specification puts
-  auto-precharge on such a burst.
 - `sched_conflict_refpb_large` and `sched_conflict_refpb_refi_large` fail
   (marked xfail). Their bound on a read that conflicts with a row-hit stream
   under urgent REFpb is derived independently from the scheduling and
