@@ -460,7 +460,7 @@ this revision.
      - A bank at RAAMMT while RFM cannot go (inside the tRFCpb that ends a round, or at an ARFM level where the device ignores RFM): the ACT masks named in the plan do not include the RAA block.
      - medium
      - Holds: no ACT went to a bank at RAAMMT in either setting; the channel model gained a check for a device that ignores RFM.
-     - ``top_grant_raammt_*``, ``top_grant_raammt_norfm_*`` (marked xfail, because the queue's starvation bound does not count the RAA block on a device that ignores RFM); ``model_refresh_raa_mmt_always``, ``model_refresh_raa_mmt_ignored``
+     - ``top_grant_raammt_*``, ``top_grant_raammt_norfm_*``; ``model_refresh_raa_mmt_always``, ``model_refresh_raa_mmt_ignored``. The starvation bound does not cover the relief of a bank at RAAMMT, and the queue's checker stops its count there and in the tRFCab of an all-bank refresh. On a device that ignores RFM the relief closes the row opened for a waiting read before its column command (known issue).
    * - G5
      - The plan does not list the masks of MRS, PDE and SRE: an update's MRS and a REFab candidate become legal in the same cycle, and a PDE could be granted with a bank left open by a queue ACT in flight.
      - medium

@@ -443,10 +443,13 @@ Every SID of a PC owes one REFab equivalent per tREFI, counted in the CK that
 the device spends outside self-refresh and starting when refresh is enabled
 after initialization. A REFab pays one for every SID of its PC, and a REFpb
 pays for its SID only with the REFpb that completes the round of 16 banks. No
-SID ever has more than 8 postponed or 8 pulled in, and at most 9 are paid for
-a SID in any rolling tREFI. In REFpb mode a REFab also appears on the pins
+SID ever has more than 8 postponed or 8 pulled in, and at most 9 are paid for a
+SID in any rolling tREFI. In REFpb mode a REFab also appears on the pins
 whenever a SID falls 7 tREFI behind, and in the catch-up after power-down or
-self-refresh.
+self-refresh. On a device that ignores RFM at the current ARFM level, a bank at
+RAAMMT is relieved by REF alone. Every bank of its PC is then closed, and a
+REFab appears on the pins as soon as every SID of the PC can pay for one,
+pulled in if need be.
 
 A committed change of tREFI keeps the CK counted since the last charge. The
 next charge comes when that count reaches the new tREFI, and the later ones

@@ -278,20 +278,22 @@ For example, at the standard timing set (tCK 0.7 ns, tRREFD 12 CK, tRFCpb
      - 64 + 43 + 241 = 348
 
 The bound holds in REFpb mode while refresh keeps up, which means that no SID
-owes more than one round beyond the urgency level, the other queue is empty,
-no bank waits for an RFM and the channel is neither quiesced nor in a power
-state. A write batch, REFab urgency, a refresh backlog (after self-refresh, for
-example) and ARFM add their own waits and are not covered. The queue's checker
-counts the cycles for which the same request stays the oldest aged one of its
-queue while the queue may pick, the other queue is empty and no bank waits for
-an RFM, and fails past W. It cannot see the refresh mode or a backlog, so it
-also checks waits that the bound does not cover. The tests
+owes more than one round beyond the urgency level, the other queue is empty, no
+bank of the PC is at RAAMMT, no REFab or RFMab of the PC is in its tRFCab and
+the channel is neither quiesced nor in a power state. A write batch, REFab
+urgency, a refresh backlog (after self-refresh, for example), the relief of a
+bank at RAAMMT and ARFM add their own waits and are not covered. The queue's
+checker counts the cycles for which the same request stays the oldest aged one
+of its queue while the queue may pick, the other queue is empty, no bank of the
+PC is at RAAMMT (``refresh_txq_act_block`` is zero) and no REFab or RFMab of
+the PC was in the grant broadcast in the last ceil(tRFCab / 3) cycles before
+the current one, and fails past W. It cannot see the refresh mode or a backlog,
+so it also checks waits that the bound does not cover. The tests
 ``sched_starve_refpb_*`` run a row-hit stream on one bank per port with a
 10-line conflicting read every 300 cycles and REFpb urgent from a debt of one
-round, print the worst wait from the AR handshake to the last beat and check
-it against the line bound plus 2 cycles per line of the burst, ceil(RL / 3)
-and 12 cycles of the port (813 cycles in the large build, 386 in the small
-one).
+round, print the worst wait from the AR handshake to the last beat and check it
+against the line bound plus 2 cycles per line of the burst, ceil(RL / 3) and 12
+cycles of the port (813 cycles in the large build, 386 in the small one).
 
 The scheduling figures below come from ``make test TESTS=<test>``; each
 test prints its figure in its log. The random-read runs also print a row-bus
@@ -737,6 +739,18 @@ register table of four ARFM levels. An RFM is sent only where Table 37 of the
 HBM3 operations chapter says the device recognizes it, and RAA is never reduced
 for an RFM the device would ignore. Self-refresh of at least tRAASRF clears
 RAA.
+
+Where the device ignores RFM at the current level, only REF lowers RAA. A bank
+at RAAMMT then makes refresh hold every bank of the PC, and a REFab is sent as
+soon as the banks are closed and every SID of the PC can pay for it, pulled in
+if need be. A hammered bank therefore gets one ACT per REFab. Note that the
+hold rises two cycles after the ACT that takes the bank to RAAMMT, long before
+tRCD lets the request that the ACT was for be picked, so the row is closed
+unused and the next ACT for that request brings the bank back to RAAMMT. This
+repeats, one REFab and one tRFCab at a time, until no REFab can be pulled in
+(8 pulled in or 9 in a rolling tREFI). Only then does the hold stay low after
+the ACT, and the request is served. The wait of such a request is not
+covered by the bound of `Command pipeline`_.
 
 Reconfiguration
 ---------------

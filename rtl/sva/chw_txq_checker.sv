@@ -29,6 +29,7 @@ module chw_txq_checker
     input logic         [  CAND_PORTS-1:0]      col_grant,
     input row_cand_t                            row_cand,
     input logic                                 row_grant,
+    input row_grant_t                           pc_row_grant,
     input logic         [   MAX_BANKS-1:0]      bank_hold,
     input logic         [   MAX_BANKS-1:0]      act_block,
     input logic                                 quiesce,
@@ -195,8 +196,9 @@ module chw_txq_checker
   // Wait of the oldest aged request. The specification bounds it, in
   // cycles, by the urgent REFpb of both PCs of the channel, one REFpb of its
   // own bank, closing and opening the bank, one tFAW and the pipeline. The
-  // count runs while the queue may pick, the other queue is empty and no bank
-  // waits for an RFM, which is where the bound is stated.
+  // count runs while the queue may pick, the other queue is empty, no bank
+  // of the PC is at RAAMMT and no all-bank refresh is in its tRFCab, which
+  // is where the bound is stated.
   localparam int SIDS = 1 << SID_BITS;
   localparam int BANKS_PER_ROUND = 16;
   localparam int PIPELINE_CYCLES = 16;
@@ -212,14 +214,23 @@ module chw_txq_checker
   logic [QUEUE_DEPTH-1:0] write_starve_q;
   logic read_counted;
   logic write_counted;
+  int all_bank_wait_q;
 
   always_comb begin
     starve_bound = 2 * BANKS_PER_ROUND * SIDS * cycles_of_ck(int'(timing.rrefd)) +
         cycles_of_ck(int'(timing.rfcpb)) +
         (int'(timing.ras_h) + int'(timing.rp_h) + 2 * int'(timing.rcdrd) + 5) / 6 +
         cycles_of_ck(int'(timing.faw)) + PIPELINE_CYCLES;
-    read_counted = !quiesce && write_count == '0 && act_block == '0;
-    write_counted = !quiesce && read_count == '0 && act_block == '0;
+    read_counted = !quiesce && write_count == '0 && act_block == '0 && all_bank_wait_q == 0;
+    write_counted = !quiesce && read_count == '0 && act_block == '0 && all_bank_wait_q == 0;
+  end
+
+  // ceil(tRFCab / 3) cycles after the broadcast of a REFab or RFMab
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) all_bank_wait_q <= 0;
+    else if (pc_row_grant.valid && pc_row_grant.req.cmd inside {ROW_REFAB, ROW_RFMAB})
+      all_bank_wait_q <= cycles_of_ck(int'(timing.rfcab));
+    else if (all_bank_wait_q != 0) all_bank_wait_q <= all_bank_wait_q - 1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,6 +287,7 @@ bind chw_txq chw_txq_checker #(
     .col_grant       (pack_txq_col_grant),
     .row_cand        (txq_pack_row_cand),
     .row_grant       (pack_txq_row_grant),
+    .pc_row_grant    (pack_pc_grants.row),
     .bank_hold       (refresh_txq_bank_hold),
     .act_block       (refresh_txq_act_block),
     .quiesce         (recfg_txq_quiesce),

@@ -182,12 +182,14 @@ a test or a review.
   at tREFI 1,500 CK the queue checker's `a_pick_not_held` also fires once, on
   a read picked in the first cycle after a refresh hold on its bank was
   released; the checker takes the hold one cycle longer than the queue does.
-- `top_grant_raammt_norfm_small` and `top_grant_raammt_norfm_large` fail
-  (marked xfail) on the queue checker's `a_read_starve_bound`. On a device
-  that ignores RFM, a bank held at RAAMMT blocks its reads until the next REF
-  lowers its RAA count, which takes longer than the bound the specification
-  gives for the oldest aged request; that bound does not count RAA blocks.
-  No ACT went to a bank at RAAMMT, and the channel model saw no violation.
+- On a device that ignores RFM, the ACT that takes a bank to RAAMMT makes
+  refresh hold every bank of the PC for a REFab two cycles later, before
+  tRCD lets the request of that ACT be picked. The row is closed unused, and
+  this repeats, one REFab and one tRFCab per ACT, until no REFab can be
+  pulled in. A read to such a bank then waits well past the specification's
+  bound for the oldest aged request, which does not cover RAA relief, and
+  the PC cannot activate during each tRFCab. The queue checker stops its
+  count at RAAMMT and in tRFCab, so it passes `top_grant_raammt_norfm_*`.
 - The REFpb fallback keeps the postponement limit only for a tREFI longer
   than about 450 CK at the standard set; a tREFI cut from a very long to a
   very short value charges many obligations at once and can pass 8. The
