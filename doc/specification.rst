@@ -225,11 +225,15 @@ No precharge is sent to a bank with a request in the window or picked in this
 cycle, and no request is picked for a bank whose precharge was granted in this
 or the previous cycle. New column picks to a bank stop as soon as urgent
 refresh needs it or an aged request needs another row there, so a stream of row
-hits cannot hold off either. A bank opened for a queued request is protected
-from the aged request's PRE until its first column command, because the opening
-request now waits in the queue through tRCD. Without the protection an aged
-read and an aged write to two rows of one bank closed each other's rows
-forever (``top_random_small`` found it).
+hits cannot hold off either. Every pick, the insert-to-pick bypass included,
+sees these stops one cycle late. A refresh hold that rises in cycle c and falls
+in cycle f (low again in f) stops the picks to its bank in cycles c + 1 to f. A
+pick in cycle c does no harm, because a PRE is dropped in a cycle with a pick
+to its bank. A bank opened for a queued request is protected from the aged
+request's PRE until its first column command, because the opening request now
+waits in the queue through tRCD. Without the protection an aged read and an
+aged write to two rows of one bank closed each other's rows forever
+(``top_random_small`` found it).
 
 A read that needs another row of a bank that a stream of row hits keeps open
 waits for the age cap, for the older requests queued ahead of it and then for

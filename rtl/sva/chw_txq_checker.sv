@@ -136,7 +136,8 @@ module chw_txq_checker
       !(row_cand.valid && row_cand.req.cmd == ROW_PREPB && row_cand.req.bank == pick_req.line.bank) &&
       !(col_cand[0].valid && col_cand[0].req.auto_pre && col_cand[0].req.bank == pick_req.line.bank) &&
       !(col_cand[1].valid && col_cand[1].req.auto_pre && col_cand[1].req.bank == pick_req.line.bank));
-  // A hold stops picks from the cycle after it rises
+  // A hold stops every pick, the bypass included, from the cycle after it
+  // rises through the cycle after it falls
   a_pick_not_held :
   assert property (pick_valid |-> !bank_hold_q[pick_req.line.bank]);
   for (genvar k = 0; k < CAND_PORTS; k++) begin : g_auto_pre

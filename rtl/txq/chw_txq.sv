@@ -157,6 +157,7 @@ module chw_txq
   logic [NUM_BG-1:0] window_group_busy;
   logic [MAX_SID_BITS-1:0] window_stream_sid;
   logic [MAX_BANKS-1:0] col_stop;
+  logic [MAX_BANKS-1:0] col_stop_q;
   logic [MAX_BANKS-1:0] act_stop;
   closing_refs_t closing;
   bank_ref_t row_pending;
@@ -358,11 +359,18 @@ module chw_txq
       write_act_bank, bank_events
   );
 
+  // The bypass takes the stop mask a cycle late, as the queued entries do,
+  // so that a refresh hold stops every pick in the same cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) col_stop_q <= '0;
+    else col_stop_q <= col_stop;
+  end
+
   // Insert-to-pick bypass for a read that hits an open row while nothing
   // else is ready, so an idle page-hit read is picked in its insert cycle
   always_comb begin
     bypass_valid = read_insert && !read_wait_valid && read_hit_now && !write_mode_q &&
-        pack_txq_ready.rd[axi_txq_rd_line.bank] && !col_stop[axi_txq_rd_line.bank] &&
+        pack_txq_ready.rd[axi_txq_rd_line.bank] && !col_stop_q[axi_txq_rd_line.bank] &&
         !bank_in(axi_txq_rd_line.bank, closing);
     bypass_req.kind = KIND_READ;
     bypass_req.line = axi_txq_rd_line;

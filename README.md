@@ -178,10 +178,7 @@ a test or a review.
   PC's refresh. The read waits about 600 cycles (744 at tREFI 1,500 CK),
   since the other PC's urgent REFpb takes the row half-slots in which
   tRREFD lets the read's ACT go. The specification's bound does not cover a
-  write batch, REFab urgency, a refresh backlog or an ARFM change. In the run
-  at tREFI 1,500 CK the queue checker's `a_pick_not_held` also fires once, on
-  a read picked in the first cycle after a refresh hold on its bank was
-  released; the checker takes the hold one cycle longer than the queue does.
+  write batch, REFab urgency, a refresh backlog or an ARFM change.
 - On a device that ignores RFM, the ACT that takes a bank to RAAMMT makes
   refresh hold every bank of the PC for a REFab two cycles later, before
   tRCD lets the request of that ACT be picked. The row is closed unused, and
