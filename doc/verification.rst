@@ -455,6 +455,14 @@ constraints, because its grants are a combinational crossing (specification,
 Combinational crossings) that leaves only 423 ps between the 800 ps input and
 output budgets; with a register on every port it missed by 30 ps.
 
+``chw_txq`` was synthesized alone again after a write of one burst started
+waiting a cycle in its window slot and the insert-to-pick bypass started taking
+the stop mask a cycle late (the ``chw_txq`` line of ``make synth-units``). It
+gives 223,335 cells and 4 ps of slack by the layout estimate, on a path from
+``u_wrq.strb_q`` into ``u_page.row_cand_q``, which those changes do not touch.
+The same run on the revision before them gave 219,153 cells and 10 ps. Before
+repair the worst slack is -354 ps, against -383 ps before.
+
 Coverage
 --------
 

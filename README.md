@@ -125,7 +125,7 @@ figure in their log under `build/test/`.
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 22 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
 | read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 183 (small) | `make test TESTS=sched_starve_refpb` |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Both measured on this revision before the reconfiguration commit wait and the REFpb fallback were merged | `make synth` |
-| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 10 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
+| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 4 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
 | power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 93% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 29 cycles from power-down, 153 to 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
 | layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | on the RTL before this revision's timing work: met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps; `chw_slot_pack` missed setup by 456.8 ps at WC and 9.6 ps at BC, `chw_axi_port` by 41.1 ps at WC; `chw_txq` not laid out | `make pnr-UNIT` |
