@@ -292,8 +292,13 @@ a row whose check fired before a time-out as killed, and marks it in its
 result line. A second run of all rows with that runner, in 35 minutes of
 wall time and 1,116 s of processor time, killed 32 rows, row 22 among them
 without a time-out (its test ended with TEST FAILED after 11 minutes), proved
-rows 4, 15 and 28 equivalent and waived rows 8 and 26, so the step passed. Row 26 was not
-tried again with an invariant or a test, so its waiver stands as written.
+rows 4, 15 and 28 equivalent and waived rows 8 and 26, so the step passed.
+Row 26 was tried again later. The invariant its waiver rests on, that every
+power-state grant finds every bank of the queue closed and the queue quiesced,
+is now asserted in the queue's checker (``a_power_grant_closed``). The mutant
+passes ``txq_random_q64`` and ``top_pwr_down_small``, which runs that
+assertion, and no eqy proof was made, because the proof would also need every
+queued entry's page state to agree with its bank, so the row stays waived.
 
 Synthesis
 ---------

@@ -255,6 +255,13 @@ module chw_txq_checker
   a_write_starve_bound :
   assert property (write_wait_q <= starve_bound);
 
+  // A row grant of another source that is not a bank command (power-down or
+  // self-refresh entry or exit) finds every bank closed and the queue
+  // quiesced. The queue turns no event from such a grant.
+  a_power_grant_closed :
+  assert property (pc_row_grant.valid && !(pc_row_grant.req.cmd inside {ROW_ACT, ROW_PREPB,
+      ROW_PREAB, ROW_REFPB, ROW_REFAB, ROW_RFMPB, ROW_RFMAB}) |-> bank_open == '0 && quiesce);
+
   // Quiesce
   a_quiesce_no_pick :
   assert property (quiesce |-> !pick_valid);

@@ -208,8 +208,9 @@ a test or a review.
   crossings.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15, 40 and 43 survive their tests and are
-  proved equivalent by eqy. Row 26 has not been tried again with an
-  invariant or a new test since its waiver was written.
+  proved equivalent by eqy. Row 26 was tried again: the invariant its
+  waiver rests on is now asserted in the queue checker and the mutant passes
+  a power-down test, but no eqy proof was made, so it stays waived.
 - A partial write to memory that was never written and not filled answers
   SLVERR when the old word is uncorrectable, which is most of the time for
   random power-up content; software must enable the initialization fill or
