@@ -747,13 +747,13 @@ RAA.
 Where the device ignores RFM at the current level, only REF lowers RAA. A bank
 at RAAMMT then makes refresh hold every bank of the PC, and a REFab is sent as
 soon as the banks are closed and every SID of the PC can pay for it, pulled in
-if need be. A hammered bank therefore gets one ACT per REFab. Note that the
+if need be. A hammered bank therefore gets RAADEC ACTs per REFab. Note that the
 hold rises two cycles after the ACT that takes the bank to RAAMMT, long before
 tRCD lets the request that the ACT was for be picked, so the row is closed
-unused and the next ACT for that request brings the bank back to RAAMMT. This
-repeats, one REFab and one tRFCab at a time, until no REFab can be pulled in
-(8 pulled in or 9 in a rolling tREFI). Only then does the hold stay low after
-the ACT, and the request is served. The wait of such a request is not
+unused. With RAADEC 1 the next ACT for the same request brings the bank back to
+RAAMMT. This repeats, one REFab and one tRFCab at a time, until no REFab can be
+pulled in (8 pulled in or 9 in a rolling tREFI). Only then does the hold stay
+low after the ACT, and the request is served. The wait of such a request is not
 covered by the bound of `Command pipeline`_.
 
 Reconfiguration

@@ -182,11 +182,12 @@ a test or a review.
 - On a device that ignores RFM, the ACT that takes a bank to RAAMMT makes
   refresh hold every bank of the PC for a REFab two cycles later, before
   tRCD lets the request of that ACT be picked. The row is closed unused, and
-  this repeats, one REFab and one tRFCab per ACT, until no REFab can be
-  pulled in. A read to such a bank then waits well past the specification's
-  bound for the oldest aged request, which does not cover RAA relief, and
-  the PC cannot activate during each tRFCab. The queue checker stops its
-  count at RAAMMT and in tRFCab, so it passes `top_grant_raammt_norfm_*`.
+  at RAADEC 1 this repeats, one REFab and one tRFCab per ACT, until no REFab
+  can be pulled in. A read to such a bank then waits well past the
+  specification's bound for the oldest aged request, which does not cover
+  RAA relief, and the PC cannot activate during each tRFCab. The queue
+  checker stops its count at RAAMMT and in tRFCab, so it passes
+  `top_grant_raammt_norfm_*`.
 - The REFpb fallback keeps the postponement limit only for a tREFI longer
   than about 450 CK at the standard set; a tREFI cut from a very long to a
   very short value charges many obligations at once and can pass 8. The
