@@ -315,12 +315,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_random_small``
      - 1
      - small
-     - 92.6% and 92.3% of the activate bound (0.16 lines per CK per PC)
+     - 92.4% and 92.2% of the activate bound (0.16 lines per CK per PC)
      - at least 90%
    * - ``top_perf_random_s2_small``
      - 2
      - small
-     - 92.6% and 93.8%
+     - 92.3% and 93.5%
      - at least 90%
    * - ``top_perf_random_large``
      - 1
@@ -335,7 +335,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_sequential_small``
      - 1
      - small
-     - 94.7% and 94.5% of peak data-bus use, REFpb on
+     - 94.4% and 94.7% of peak data-bus use, REFpb on
      - at least 90%
    * - ``top_perf_sequential_large``
      - 1
@@ -350,7 +350,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_mrs_saturated_small``, ``top_mrs_saturated_large``
      - 1
      - both
-     - 22 (small) and 25 (large) cycles of command-bus stall, nothing lost
+     - 20 (small) and 25 (large) cycles of command-bus stall, nothing lost
      - at most 60 cycles
    * - ``sched_starve_refpb_large``, ``sched_starve_refpb_s2_large``
      - 1, 2
@@ -360,7 +360,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``sched_starve_refpb_small``, ``sched_starve_refpb_s2_small``
      - 1, 2
      - small
-     - 183 and 183 cycles
+     - 190 and 184 cycles
      - at most 386
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
