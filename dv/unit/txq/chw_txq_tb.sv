@@ -904,6 +904,36 @@ module chw_txq_tb #(
     end
   endtask
 
+  // A page-hit read inserted in the cycle a refresh hold on its bank falls.
+  // The queue sees the hold a cycle late, so the read must not be picked in
+  // that cycle (a_pick_not_held). A first read to the row waits in the window
+  // with its column grants refused, which keeps the PRE of the hold away
+  // from the bank, so the bypass could take the second read.
+  task automatic scenario_hold_release();
+    col_grant_percent = 100;
+    row_grant_percent = 100;
+    for (int n = 0; n < 8; n++) begin
+      int bank = (n * 5) % NUM_BANKS;
+      int sent;
+      open_row(bank, 4);
+      idle_cycles(4);
+      col_grant_percent = 0;
+      step_with_read(make_line(bank, 4, 2 * n));
+      run_cycles(2);
+      bank_hold[bank] = 1'b1;
+      run_cycles(3 + n % 3);
+      sent = requests_sent;
+      directed_read = 1'b1;
+      directed_read_line = make_line(bank, 4, 2 * n + 1);
+      @(negedge clk);
+      bank_hold[bank] = 1'b0;
+      step();
+      if (requests_sent == sent) fail("read not inserted in the cycle the hold fell");
+      col_grant_percent = 100;
+      wait_drained();
+    end
+  endtask
+
   // A row hit arrives around the cycle the PRE of a conflict is offered
   task automatic scenario_interlock();
     col_grant_percent = 100;
@@ -1260,6 +1290,7 @@ module chw_txq_tb #(
         run_until_drained(WATCHDOG_CYCLES);
       end
       "latency": scenario_latency();
+      "hold_release": scenario_hold_release();
       "interlock": scenario_interlock();
       "starvation": scenario_starvation();
       "quiesce": begin
