@@ -449,8 +449,8 @@ this revision.
    * - G2
      - ACT at T0 and a read with auto-precharge at T20 under the reset set: the device closes the bank at max(ACT + tRAS, RD + tRTP), so the next ACT is legal at T70. A reopen timer built only from RD + tRTP + tRP would allow T69.
      - high
-     - Holds: the next ACT went at T70 after a read and at the earliest legal half after a 64 B write. A 32 B write with a conflicting write queued got a separate PREpb instead of auto-precharge, which is legal but not what the specification says; it is in the known issues.
-     - ``top_grant_ap_reopen_*`` (fails on the 32 B write only)
+     - Holds: the next ACT went at T70 after a read and at the earliest legal half after a write. A 32 B write with a conflicting write queued first got a separate PREpb instead of auto-precharge, because its own entry still counted as a hit in its pick cycle. Such a write now waits one cycle in its window slot before it is offered, and carries auto-precharge.
+     - ``top_grant_ap_reopen_*``
    * - G3
      - A write and a read of one PC to two bank groups of one SID in one cycle's two column slots: the pair check names bank group and SID only, so tWTRS or tRTW between them could be missed, and also tCCDS programmed above 2 CK and a PREab beside a column burst of its PC.
      - high
@@ -460,7 +460,7 @@ this revision.
      - A bank at RAAMMT while RFM cannot go (inside the tRFCpb that ends a round, or at an ARFM level where the device ignores RFM): the ACT masks named in the plan do not include the RAA block.
      - medium
      - Holds: no ACT went to a bank at RAAMMT in either setting; the channel model gained a check for a device that ignores RFM.
-     - ``top_grant_raammt_*``, ``top_grant_raammt_norfm_*`` (marked xfail, because the queue's starvation bound does not count the RAA block on a device that ignores RFM); ``model_refresh_raa_mmt_always``, ``model_refresh_raa_mmt_ignored``
+     - ``top_grant_raammt_*``, ``top_grant_raammt_norfm_*``; ``model_refresh_raa_mmt_always``, ``model_refresh_raa_mmt_ignored``. The starvation bound does not cover the relief of a bank at RAAMMT, and the queue's checker stops its count there and in the tRFCab of an all-bank refresh. On a device that ignores RFM the relief closes the row opened for a waiting read before its column command (known issue).
    * - G5
      - The plan does not list the masks of MRS, PDE and SRE: an update's MRS and a REFab candidate become legal in the same cycle, and a PDE could be granted with a bank left open by a queue ACT in flight.
      - medium

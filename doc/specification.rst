@@ -209,22 +209,31 @@ queues hold at least a quarter of their depth and no queued request hits the
 row. The second rule exists because random reads need one ACT per line, and a
 separate PRE for every line would take a second row command of the PC in most
 cycles. We considered placing a PRE beside the same PC's ACT in one cycle
-instead, but that needs a second row candidate per PC and a second placement
-in G, while auto-precharge costs nothing on the row bus. With a light queue the
+instead, but that needs a second row candidate per PC and a second placement in
+G, while auto-precharge costs nothing on the row bus. With a light queue the
 row stays open, so the idle page-hit latency is unchanged. The hit summary used
-for this decision is that of the current cycle, because a request picked in
-the previous cycle is usually granted in this one and must not count as a hit
-of its own row.
+for this decision is that of the current cycle, because a request picked in the
+previous cycle is usually granted in this one and must not count as a hit of
+its own row. In the cycle of its own pick a request still counts, so a write of
+one 32 B burst is never offered in the cycle it is picked. It waits one cycle
+in its window slot, and a write with a write to another row of its bank queued
+behind it then carries auto-precharge. A read always issues both bursts, and
+the decision is made for the second one. An RMW fill of one burst is offered at
+once, because the write of its own entry follows on the same row.
 
 No precharge is sent to a bank with a request in the window or picked in this
 cycle, and no request is picked for a bank whose precharge was granted in this
 or the previous cycle. New column picks to a bank stop as soon as urgent
 refresh needs it or an aged request needs another row there, so a stream of row
-hits cannot hold off either. A bank opened for a queued request is protected
-from the aged request's PRE until its first column command, because the opening
-request now waits in the queue through tRCD. Without the protection an aged
-read and an aged write to two rows of one bank closed each other's rows
-forever (``top_random_small`` found it).
+hits cannot hold off either. Every pick, the insert-to-pick bypass included,
+sees these stops one cycle late. A refresh hold that rises in cycle c and falls
+in cycle f (low again in f) stops the picks to its bank in cycles c + 1 to f. A
+pick in cycle c does no harm, because a PRE is dropped in a cycle with a pick
+to its bank. A bank opened for a queued request is protected from the aged
+request's PRE until its first column command, because the opening request now
+waits in the queue through tRCD. Without the protection an aged read and an
+aged write to two rows of one bank closed each other's rows forever
+(``top_random_small`` found it).
 
 A read that needs another row of a bank that a stream of row hits keeps open
 waits for the age cap, for the older requests queued ahead of it and then for
@@ -273,20 +282,22 @@ For example, at the standard timing set (tCK 0.7 ns, tRREFD 12 CK, tRFCpb
      - 64 + 43 + 241 = 348
 
 The bound holds in REFpb mode while refresh keeps up, which means that no SID
-owes more than one round beyond the urgency level, the other queue is empty,
-no bank waits for an RFM and the channel is neither quiesced nor in a power
-state. A write batch, REFab urgency, a refresh backlog (after self-refresh, for
-example) and ARFM add their own waits and are not covered. The queue's checker
-counts the cycles for which the same request stays the oldest aged one of its
-queue while the queue may pick, the other queue is empty and no bank waits for
-an RFM, and fails past W. It cannot see the refresh mode or a backlog, so it
-also checks waits that the bound does not cover. The tests
+owes more than one round beyond the urgency level, the other queue is empty, no
+bank of the PC is at RAAMMT, no REFab or RFMab of the PC is in its tRFCab and
+the channel is neither quiesced nor in a power state. A write batch, REFab
+urgency, a refresh backlog (after self-refresh, for example), the relief of a
+bank at RAAMMT and ARFM add their own waits and are not covered. The queue's
+checker counts the cycles for which the same request stays the oldest aged one
+of its queue while the queue may pick, the other queue is empty, no bank of the
+PC is at RAAMMT (``refresh_txq_act_block`` is zero) and no REFab or RFMab of
+the PC was in the grant broadcast in the last ceil(tRFCab / 3) cycles before
+the current one, and fails past W. It cannot see the refresh mode or a backlog,
+so it also checks waits that the bound does not cover. The tests
 ``sched_starve_refpb_*`` run a row-hit stream on one bank per port with a
 10-line conflicting read every 300 cycles and REFpb urgent from a debt of one
-round, print the worst wait from the AR handshake to the last beat and check
-it against the line bound plus 2 cycles per line of the burst, ceil(RL / 3)
-and 12 cycles of the port (813 cycles in the large build, 386 in the small
-one).
+round, print the worst wait from the AR handshake to the last beat and check it
+against the line bound plus 2 cycles per line of the burst, ceil(RL / 3) and 12
+cycles of the port (813 cycles in the large build, 386 in the small one).
 
 The scheduling figures below come from ``make test TESTS=<test>``; each
 test prints its figure in its log. The random-read runs also print a row-bus
@@ -304,12 +315,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_random_small``
      - 1
      - small
-     - 92.6% and 92.3% of the activate bound (0.16 lines per CK per PC)
+     - 92.4% and 92.2% of the activate bound (0.16 lines per CK per PC)
      - at least 90%
    * - ``top_perf_random_s2_small``
      - 2
      - small
-     - 92.6% and 93.8%
+     - 92.3% and 93.5%
      - at least 90%
    * - ``top_perf_random_large``
      - 1
@@ -324,7 +335,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_sequential_small``
      - 1
      - small
-     - 94.7% and 94.5% of peak data-bus use, REFpb on
+     - 94.4% and 94.7% of peak data-bus use, REFpb on
      - at least 90%
    * - ``top_perf_sequential_large``
      - 1
@@ -339,7 +350,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_mrs_saturated_small``, ``top_mrs_saturated_large``
      - 1
      - both
-     - 22 (small) and 25 (large) cycles of command-bus stall, nothing lost
+     - 20 (small) and 25 (large) cycles of command-bus stall, nothing lost
      - at most 60 cycles
    * - ``sched_starve_refpb_large``, ``sched_starve_refpb_s2_large``
      - 1, 2
@@ -349,7 +360,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``sched_starve_refpb_small``, ``sched_starve_refpb_s2_small``
      - 1, 2
      - small
-     - 183 and 183 cycles
+     - 190 and 184 cycles
      - at most 386
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
@@ -732,6 +743,18 @@ register table of four ARFM levels. An RFM is sent only where Table 37 of the
 HBM3 operations chapter says the device recognizes it, and RAA is never reduced
 for an RFM the device would ignore. Self-refresh of at least tRAASRF clears
 RAA.
+
+Where the device ignores RFM at the current level, only REF lowers RAA. A bank
+at RAAMMT then makes refresh hold every bank of the PC, and a REFab is sent as
+soon as the banks are closed and every SID of the PC can pay for it, pulled in
+if need be. A hammered bank therefore gets RAADEC ACTs per REFab. Note that the
+hold rises two cycles after the ACT that takes the bank to RAAMMT, long before
+tRCD lets the request that the ACT was for be picked, so the row is closed
+unused. With RAADEC 1 the next ACT for the same request brings the bank back to
+RAAMMT. This repeats, one REFab and one tRFCab at a time, until no REFab can be
+pulled in (8 pulled in or 9 in a rolling tREFI). Only then does the hold stay
+low after the ACT, and the request is served. The wait of such a request is not
+covered by the bound of `Command pipeline`_.
 
 Reconfiguration
 ---------------

@@ -73,7 +73,7 @@ Test levels
      - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, initialization fill, reset in traffic, random traffic
    * - ``txq.list``
      - ``chw_txq``
-     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, merges into settled entries, the activate order of a batch, quiesce, latency, reset
+     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reset
    * - ``cmd.list``
      - ``chw_slot_pack`` with two ``chw_bank_timer``
      - the rounding corner cases, tFAW, every Table 32 pairing, tRREFD across PCs, REF beside a column command, MRS spacing, power commands, throughput, random sources; also run into the channel model
@@ -292,8 +292,13 @@ a row whose check fired before a time-out as killed, and marks it in its
 result line. A second run of all rows with that runner, in 35 minutes of
 wall time and 1,116 s of processor time, killed 32 rows, row 22 among them
 without a time-out (its test ended with TEST FAILED after 11 minutes), proved
-rows 4, 15 and 28 equivalent and waived rows 8 and 26, so the step passed. Row 26 was not
-tried again with an invariant or a test, so its waiver stands as written.
+rows 4, 15 and 28 equivalent and waived rows 8 and 26, so the step passed.
+Row 26 was tried again later. The invariant its waiver rests on, that every
+power-state grant finds every bank of the queue closed and the queue quiesced,
+is now asserted in the queue's checker (``a_power_grant_closed``). The mutant
+passes ``txq_random_q64`` and ``top_pwr_down_small``, which runs that
+assertion, and no eqy proof was made, because the proof would also need every
+queued entry's page state to agree with its bank, so the row stays waived.
 
 Synthesis
 ---------
@@ -454,6 +459,14 @@ read queue's entries through the age matrix into the queue's row candidate
 constraints, because its grants are a combinational crossing (specification,
 Combinational crossings) that leaves only 423 ps between the 800 ps input and
 output budgets; with a register on every port it missed by 30 ps.
+
+``chw_txq`` was synthesized alone again after a write of one burst started
+waiting a cycle in its window slot and the insert-to-pick bypass started taking
+the stop mask a cycle late (the ``chw_txq`` line of ``make synth-units``). It
+gives 223,335 cells and 4 ps of slack by the layout estimate, on a path from
+``u_wrq.strb_q`` into ``u_page.row_cand_q``, which those changes do not touch.
+The same run on the revision before them gave 219,153 cells and 10 ps. Before
+repair the worst slack is -354 ps, against -383 ps before.
 
 Coverage
 --------

@@ -29,6 +29,7 @@ module chw_txq_checker
     input logic         [  CAND_PORTS-1:0]      col_grant,
     input row_cand_t                            row_cand,
     input logic                                 row_grant,
+    input row_grant_t                           pc_row_grant,
     input logic         [   MAX_BANKS-1:0]      bank_hold,
     input logic         [   MAX_BANKS-1:0]      act_block,
     input logic                                 quiesce,
@@ -135,7 +136,8 @@ module chw_txq_checker
       !(row_cand.valid && row_cand.req.cmd == ROW_PREPB && row_cand.req.bank == pick_req.line.bank) &&
       !(col_cand[0].valid && col_cand[0].req.auto_pre && col_cand[0].req.bank == pick_req.line.bank) &&
       !(col_cand[1].valid && col_cand[1].req.auto_pre && col_cand[1].req.bank == pick_req.line.bank));
-  // A hold stops picks from the cycle after it rises
+  // A hold stops every pick, the bypass included, from the cycle after it
+  // rises through the cycle after it falls
   a_pick_not_held :
   assert property (pick_valid |-> !bank_hold_q[pick_req.line.bank]);
   for (genvar k = 0; k < CAND_PORTS; k++) begin : g_auto_pre
@@ -195,8 +197,9 @@ module chw_txq_checker
   // Wait of the oldest aged request. The specification bounds it, in
   // cycles, by the urgent REFpb of both PCs of the channel, one REFpb of its
   // own bank, closing and opening the bank, one tFAW and the pipeline. The
-  // count runs while the queue may pick, the other queue is empty and no bank
-  // waits for an RFM, which is where the bound is stated.
+  // count runs while the queue may pick, the other queue is empty, no bank
+  // of the PC is at RAAMMT and no all-bank refresh is in its tRFCab, which
+  // is where the bound is stated.
   localparam int SIDS = 1 << SID_BITS;
   localparam int BANKS_PER_ROUND = 16;
   localparam int PIPELINE_CYCLES = 16;
@@ -212,14 +215,23 @@ module chw_txq_checker
   logic [QUEUE_DEPTH-1:0] write_starve_q;
   logic read_counted;
   logic write_counted;
+  int all_bank_wait_q;
 
   always_comb begin
     starve_bound = 2 * BANKS_PER_ROUND * SIDS * cycles_of_ck(int'(timing.rrefd)) +
         cycles_of_ck(int'(timing.rfcpb)) +
         (int'(timing.ras_h) + int'(timing.rp_h) + 2 * int'(timing.rcdrd) + 5) / 6 +
         cycles_of_ck(int'(timing.faw)) + PIPELINE_CYCLES;
-    read_counted = !quiesce && write_count == '0 && act_block == '0;
-    write_counted = !quiesce && read_count == '0 && act_block == '0;
+    read_counted = !quiesce && write_count == '0 && act_block == '0 && all_bank_wait_q == 0;
+    write_counted = !quiesce && read_count == '0 && act_block == '0 && all_bank_wait_q == 0;
+  end
+
+  // ceil(tRFCab / 3) cycles after the broadcast of a REFab or RFMab
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) all_bank_wait_q <= 0;
+    else if (pc_row_grant.valid && pc_row_grant.req.cmd inside {ROW_REFAB, ROW_RFMAB})
+      all_bank_wait_q <= cycles_of_ck(int'(timing.rfcab));
+    else if (all_bank_wait_q != 0) all_bank_wait_q <= all_bank_wait_q - 1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,6 +254,13 @@ module chw_txq_checker
   assert property (read_wait_q <= starve_bound);
   a_write_starve_bound :
   assert property (write_wait_q <= starve_bound);
+
+  // A row grant of another source that is not a bank command (power-down or
+  // self-refresh entry or exit) finds every bank closed and the queue
+  // quiesced. The queue turns no event from such a grant.
+  a_power_grant_closed :
+  assert property (pc_row_grant.valid && !(pc_row_grant.req.cmd inside {ROW_ACT, ROW_PREPB,
+      ROW_PREAB, ROW_REFPB, ROW_REFAB, ROW_RFMPB, ROW_RFMAB}) |-> bank_open == '0 && quiesce);
 
   // Quiesce
   a_quiesce_no_pick :
@@ -276,6 +295,7 @@ bind chw_txq chw_txq_checker #(
     .col_grant       (pack_txq_col_grant),
     .row_cand        (txq_pack_row_cand),
     .row_grant       (pack_txq_row_grant),
+    .pc_row_grant    (pack_pc_grants.row),
     .bank_hold       (refresh_txq_bank_hold),
     .act_block       (refresh_txq_act_block),
     .quiesce         (recfg_txq_quiesce),

@@ -119,13 +119,13 @@ figure in their log under `build/test/`.
 
 | target | requirement | measured | by |
 | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.8% to 97.0% per port (large build), 94.5% to 94.7% (small) | `make test TESTS=top_perf_sequential` |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.3% to 92.6% (small, seed 1), 92.6% to 93.8% (small, seed 2), 93.3% to 94.1% (large, seed 2) of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.8% to 97.0% per port (large build), 94.4% to 94.7% (small) | `make test TESTS=top_perf_sequential` |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.2% to 92.4% (small, seed 1), 92.3% to 93.5% (small, seed 2), 93.3% to 94.1% (large, seed 2) of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
-| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 22 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
-| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 183 (small) | `make test TESTS=sched_starve_refpb` |
+| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
+| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 190 and 184 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Both measured on this revision before the reconfiguration commit wait and the REFpb fallback were merged | `make synth` |
-| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 10 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
+| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 4 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
 | power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 93% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 29 cycles from power-down, 153 to 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
 | layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | on the RTL before this revision's timing work: met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps; `chw_slot_pack` missed setup by 456.8 ps at WC and 9.6 ps at BC, `chw_axi_port` by 41.1 ps at WC; `chw_txq` not laid out | `make pnr-UNIT` |
@@ -170,11 +170,6 @@ a test or a review.
   exists and the cover points that no test reaches are not listed with
   reasons. The training unit's bound checker stops Verilator 5.052 with an
   internal error, so the coverage builds leave it out.
-- `top_grant_ap_reopen_small` and `top_grant_ap_reopen_large` fail (marked
-  xfail). A 32 B write whose bank has a write to another row queued is not
-  given auto-precharge, and a separate PREpb closes the row at the half the
-  auto-precharge would have used. This is legal, but the specification puts
-  auto-precharge on such a burst.
 - `sched_conflict_refpb_large` and `sched_conflict_refpb_refi_large` fail
   (marked xfail). Their bound on a read that conflicts with a row-hit stream
   under urgent REFpb is derived independently from the scheduling and
@@ -183,16 +178,16 @@ a test or a review.
   PC's refresh. The read waits about 600 cycles (744 at tREFI 1,500 CK),
   since the other PC's urgent REFpb takes the row half-slots in which
   tRREFD lets the read's ACT go. The specification's bound does not cover a
-  write batch, REFab urgency, a refresh backlog or an ARFM change. In the run
-  at tREFI 1,500 CK the queue checker's `a_pick_not_held` also fires once, on
-  a read picked in the first cycle after a refresh hold on its bank was
-  released; the checker takes the hold one cycle longer than the queue does.
-- `top_grant_raammt_norfm_small` and `top_grant_raammt_norfm_large` fail
-  (marked xfail) on the queue checker's `a_read_starve_bound`. On a device
-  that ignores RFM, a bank held at RAAMMT blocks its reads until the next REF
-  lowers its RAA count, which takes longer than the bound the specification
-  gives for the oldest aged request; that bound does not count RAA blocks.
-  No ACT went to a bank at RAAMMT, and the channel model saw no violation.
+  write batch, REFab urgency, a refresh backlog or an ARFM change.
+- On a device that ignores RFM, the ACT that takes a bank to RAAMMT makes
+  refresh hold every bank of the PC for a REFab two cycles later, before
+  tRCD lets the request of that ACT be picked. The row is closed unused, and
+  at RAADEC 1 this repeats, one REFab and one tRFCab per ACT, until no REFab
+  can be pulled in. A read to such a bank then waits well past the
+  specification's bound for the oldest aged request, which does not cover
+  RAA relief, and the PC cannot activate during each tRFCab. The queue
+  checker stops its count at RAAMMT and in tRFCab, so it passes
+  `top_grant_raammt_norfm_*`.
 - The REFpb fallback keeps the postponement limit only for a tREFI longer
   than about 450 CK at the standard set; a tREFI cut from a very long to a
   very short value charges many obligations at once and can pass 8. The
@@ -214,8 +209,9 @@ a test or a review.
   crossings.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15, 40 and 43 survive their tests and are
-  proved equivalent by eqy. Row 26 has not been tried again with an
-  invariant or a new test since its waiver was written.
+  proved equivalent by eqy. Row 26 was tried again: the invariant its
+  waiver rests on is now asserted in the queue checker and the mutant passes
+  a power-down test, but no eqy proof was made, so it stays waived.
 - A partial write to memory that was never written and not filled answers
   SLVERR when the old word is uncorrectable, which is most of the time for
   random power-up content; software must enable the initialization fill or
