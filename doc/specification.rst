@@ -245,22 +245,26 @@ and the slot packer gives those half-slots to the urgent PC. The ACT therefore
 waits through the urgent rounds of both PCs, whose REFpb commands follow each
 other tRREFD apart on the channel. With S SIDs per PC (1 in the small build, 4 in the
 large one) and one round of 16 REFpb per SID, that is at most 2 x 16 x S
-REFpb. The read's own bank can also be refreshed once on the way, which adds
-tRFCpb. We bound the wait of the oldest aged request of a queue, from the cycle
-it becomes the oldest to its pick, in cycles of 3 CK::
+REFpb. Between two rounds of one PC the urgent candidate waits out tRFCpb
+after the round's last REFpb, and only the other PC's two REFpb of that time
+overlap it, so each of the S - 1 gaps adds tRFCpb - 2 x tRREFD. The read's own
+bank can also be refreshed once on the way, which adds tRFCpb. We bound the
+wait of the oldest aged request of a queue, from the cycle it becomes the
+oldest to its pick, in cycles of 3 CK::
 
-   W = 2 x 16 x S x ceil(tRREFD / 3) + ceil(tRFCpb / 3)
-       + ceil((tRAS + tRP + tRCD) / 3) + ceil(tFAW / 3) + 16
+   W = 2 x 16 x S x ceil(tRREFD / 3) + ceil((S - 1) x (tRFCpb - 2 x tRREFD) / 3)
+       + ceil(tRFCpb / 3) + ceil((tRAS + tRP + tRCD) / 3) + ceil(tFAW / 3) + 16
 
 The third term closes the bank (tRAS from its last ACT, then tRP) and opens it
 (tRCD), the fourth lets the ACT wait out one tFAW, and 16 cycles cover the
 window draining and the pipeline from the pick to G. A read line then waits at
-most AGE_CAP + ceil(4 x Q / 3) + W cycles from its insert to its pick, where Q
-is the queue depth, because up to Q older row hits go first at 4 CK of column
-slots each.
+most AGE_CAP + ceil(2 x tCCDL x Q / 3) + W cycles from its insert to its pick,
+where Q is the queue depth, because up to Q older row hits go first, and when
+they share one bank group each line's two bursts are tCCDL apart.
 
 For example, at the standard timing set (tCK 0.7 ns, tRREFD 12 CK, tRFCpb
-172 CK, tRAS 47.5 CK, tRP 21.5 CK, tRCD 20 CK, tFAW 25 CK) and AGE_CAP 64:
+172 CK, tRAS 47.5 CK, tRP 21.5 CK, tRCD 20 CK, tFAW 25 CK, tCCDL 4 CK) and
+AGE_CAP 64:
 
 .. list-table::
    :header-rows: 1
@@ -273,21 +277,23 @@ For example, at the standard timing set (tCK 0.7 ns, tRREFD 12 CK, tRFCpb
    * - large
      - 4
      - 64
-     - 512 + 58 + 30 + 9 + 16 = 625
-     - 64 + 86 + 625 = 775
+     - 512 + 148 + 58 + 30 + 9 + 16 = 773
+     - 64 + 171 + 773 = 1,008
    * - small
      - 1
      - 32
-     - 128 + 58 + 30 + 9 + 16 = 241
-     - 64 + 43 + 241 = 348
+     - 128 + 0 + 58 + 30 + 9 + 16 = 241
+     - 64 + 86 + 241 = 391
 
 The bound holds in REFpb mode while refresh keeps up, which means that no SID
-owes more than one round beyond the urgency level, the other queue is empty, no
+owes more than the urgency level when the request becomes the oldest aged and
+no tREFI charge falls in the wait, the other queue is empty, no
 bank of the PC is at RAAMMT, no REFab or RFMab of the PC is in its tRFCab and
 the channel is neither quiesced nor in a power state. A write batch, REFab
 urgency, a refresh backlog (after self-refresh, for example), the relief of a
-bank at RAAMMT and ARFM add their own waits and are not covered. The queue's
-checker counts the cycles for which the same request stays the oldest aged one
+bank at RAAMMT and ARFM add their own waits and are not covered. Each tREFI
+charge that falls in the wait adds one more round per SID, and with it the
+first two terms of W again. The queue's checker counts the cycles for which the same request stays the oldest aged one
 of its queue while the queue may pick, the other queue is empty, no bank of the
 PC is at RAAMMT (``refresh_txq_act_block`` is zero) and no REFab or RFMab of
 the PC was in the grant broadcast in the last ceil(tRFCab / 3) cycles before
@@ -295,9 +301,12 @@ the current one, and fails past W. It cannot see the refresh mode or a backlog,
 so it also checks waits that the bound does not cover. The tests
 ``sched_starve_refpb_*`` run a row-hit stream on one bank per port with a
 10-line conflicting read every 300 cycles and REFpb urgent from a debt of one
-round, print the worst wait from the AR handshake to the last beat and check it
-against the line bound plus 2 cycles per line of the burst, ceil(RL / 3) and 12
-cycles of the port (813 cycles in the large build, 386 in the small one).
+round, and print the worst wait from the AR handshake to the last beat. The
+line bound plus ceil(2 x tCCDL x L / 3) for the L lines of the burst,
+ceil(RL / 3) and 12 cycles of the port gives 1,053 cycles in the large build
+and 436 in the small one. The tests ``sched_conflict_refpb_*`` check the wait against a limit that
+the test derives from these rules and that also counts a tREFI charge falling
+in the wait (1,102 cycles in the large build, 459 in the small one).
 
 The scheduling figures below come from ``make test TESTS=<test>``; each
 test prints its figure in its log. The random-read runs also print a row-bus
@@ -356,12 +365,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
      - 1, 2
      - large
      - 592 and 598 cycles from AR to the last beat of a conflicting read
-     - at most 813, the bound above
+     - at most 1,053, the bound above
    * - ``sched_starve_refpb_small``, ``sched_starve_refpb_s2_small``
      - 1, 2
      - small
      - 190 and 184 cycles
-     - at most 386
+     - at most 436
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
 one BL8 burst per PC every 2 CK. Row half-slots are shared: each PC places at

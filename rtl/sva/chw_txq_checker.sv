@@ -209,6 +209,7 @@ module chw_txq_checker
   endfunction
 
   int starve_bound;
+  int round_gap;
   int read_wait_q;
   int write_wait_q;
   logic [QUEUE_DEPTH-1:0] read_starve_q;
@@ -218,8 +219,11 @@ module chw_txq_checker
   int all_bank_wait_q;
 
   always_comb begin
+    // Gap after each round but the last, less the other PC's two REFpb in it
+    round_gap = int'(timing.rfcpb) - 2 * int'(timing.rrefd);
+    if (round_gap < 0) round_gap = 0;
     starve_bound = 2 * BANKS_PER_ROUND * SIDS * cycles_of_ck(int'(timing.rrefd)) +
-        cycles_of_ck(int'(timing.rfcpb)) +
+        cycles_of_ck((SIDS - 1) * round_gap) + cycles_of_ck(int'(timing.rfcpb)) +
         (int'(timing.ras_h) + int'(timing.rp_h) + 2 * int'(timing.rcdrd) + 5) / 6 +
         cycles_of_ck(int'(timing.faw)) + PIPELINE_CYCLES;
     read_counted = !quiesce && write_count == '0 && act_block == '0 && all_bank_wait_q == 0;

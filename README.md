@@ -123,7 +123,7 @@ figure in their log under `build/test/`.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.2% to 92.4% (small, seed 1), 92.3% to 93.5% (small, seed 2), 93.3% to 94.1% (large, seed 2) of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
-| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 190 and 184 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` |
+| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (1,053 cycles large, 436 small, AR to last beat, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 190 and 184 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Both measured on this revision before the reconfiguration commit wait and the REFpb fallback were merged | `make synth` |
 | clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 4 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
 | power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 93% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
