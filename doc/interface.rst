@@ -507,10 +507,12 @@ queued and in-flight transaction; a master must not expect a response to a
 request that was outstanding when reset was asserted. The release passes a
 two-stage synchronizer and the AXI readies come from registers, so the first
 rising edge of ``clk`` at which an AXI port can accept an address is the fourth
-after ``rst_n`` rises. At the second edge the logic behind the ports is still
-in reset.
+after ``rst_n`` rises, or the fifth when ``rst_n`` rises inside the
+synchronizer's recovery window before the first. At the second edge the logic
+behind the ports is still in reset. Write data is taken only after its
+address.
 
-After reset the AXI ports accept requests at once. Requests wait in the port or
+From that edge on the AXI ports accept requests. Requests wait in the port or
 the queues until initialization (one write of the control register) has brought
 the channel up, and, when the initialization fill is enabled, until the fill
 has written every line of the configured capacity. APB accesses work from the
