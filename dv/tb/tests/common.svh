@@ -134,6 +134,8 @@ task automatic run_named_test(string name);
     "points_deskew_wake": test_points_deskew_wake();
     "points_dbi_reset": test_points_dbi_reset();
     "points_deskew_dpar": test_points_deskew_dpar();
+    "review_ap_hit": test_review_ap_hit();
+    "review_apb_release": test_review_apb_release();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
