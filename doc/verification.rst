@@ -88,7 +88,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, and reset with every port in mid-transfer followed by accesses from the first cycle after it
+     - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
@@ -109,6 +109,48 @@ Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
 exits 0 and the log has the pass line. Tests that are known to fail are marked
 ``xfail`` and listed in the README.
+
+The tests ``top_review_*`` work two cases through the top level. In
+``top_review_ap_hit_*`` two row hits of one bank are picked in consecutive
+cycles while a read of another row of the bank waits behind them, so that the
+decision on the first hit's last burst sees no queued hit although the second
+is already in the window. The 54 phases move the queue depth, the number of
+hits, the arrival of the hits against the ACT and the gap before the
+conflicting read, and the test prints each phase's commands to the bank. It
+fails on any read to the bank after an auto-precharge without an ACT between,
+on a phase that does not drain within 20,000 cycles, and through the channel
+model and the reference memory. In ``top_review_apb_release_*`` rst_n rises
+half a cycle before rising edge 1, and a write to T_RRD starts its setup
+phase at edge 0, 1, 2 or 3. ``make test TESTS=top_review_apb_release``
+measured the same in both builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setup phase at edge
+     - PREADY low at edges
+     - Completed at edge
+     - Wait states
+   * - 0 (in reset)
+     - 0 to 3
+     - 4
+     - 3
+   * - 1
+     - 1 to 3
+     - 4
+     - 2
+   * - 2
+     - 1 to 3
+     - 4
+     - 1
+   * - 3
+     - 1 to 3
+     - 4
+     - 0
+
+Every write read back its value. The register description allows one wait
+state only where reset ended between setup and access, so it is not exact for
+the first three rows.
 
 Assertions
 ----------
