@@ -53,6 +53,8 @@ module chw_refresh
   // CK that SRE and SRX take on the pins. The cycle after the SRX grant,
   // which sees its half in the broadcast, counts 3 + e - x CK: its own three,
   // plus the 3 - x after SRX, less the 3 - e after SRE counted before.
+  // A commit that cuts tREFI below the count already held charges once and
+  // restarts the count at zero, so that one commit never charges twice.
   typedef logic [1:0] ck_in_cycle_t;
 
   logic [ACC_BITS-1:0] refi_acc_q;
@@ -64,6 +66,7 @@ module chw_refresh
   logic sre_seen;
   logic srx_seen;
   logic refi_tick;
+  logic refi_overdue;
   logic timer_run;
 
   assign power_ck = ck_in_cycle_t'(pack_pc_grants[0].row.half >> 1);
@@ -75,6 +78,7 @@ module chw_refresh
 
   assign timer_run = recfg_refresh_enable && !pwr_refresh_self_refresh;
   assign refi_acc_step = refi_acc_q + refi_step_ck;
+  assign refi_overdue = (refi_acc_q >= ACC_BITS'(cfg_timing.refi));
   assign refi_tick = timer_run && (cfg_timing.refi != '0) &&
       (refi_acc_step >= ACC_BITS'(cfg_timing.refi));
 
@@ -87,6 +91,7 @@ module chw_refresh
       now_ck_q <= now_ck_q + ck_time_t'(CK_PER_CYCLE);
       if (sre_seen) sre_ck_q <= power_ck;
       if (!recfg_refresh_enable) refi_acc_q <= '0;
+      else if (refi_tick && refi_overdue) refi_acc_q <= '0;
       else if (refi_tick) refi_acc_q <= refi_acc_step - ACC_BITS'(cfg_timing.refi);
       else if (timer_run) refi_acc_q <= refi_acc_step;
     end
@@ -120,9 +125,21 @@ module chw_refresh
     end
   end
 
-  // Pseudo channels
+  // Reconfiguration hold
+  // A PC with a SID at the fallback debt keeps refreshing under a new hold
+  // and reports busy until that SID is paid, because the rest of the update
+  // and its commit can add one more charge. Once both PCs have reported
+  // idle, the sequencer moves on and the hold is taken until it drops.
   logic [1:0] pc_idle;
   logic [1:0] pc_raa_zero;
+  logic hold_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_taken_q <= 1'b0;
+    else hold_taken_q <= recfg_refresh_hold && (hold_taken_q || refresh_recfg_idle);
+  end
+
+  // Pseudo channels
 
   for (genvar pc = 0; pc < 2; pc++) begin : g_pc
     refresh_grant_t row_grant;
@@ -155,6 +172,7 @@ module chw_refresh
         .power_down      (pwr_refresh_power_down),
         .raa_clear       (pwr_refresh_raa_clear),
         .recfg_hold      (recfg_refresh_hold),
+        .recfg_hold_taken(hold_taken_q),
         .recfg_drain     (recfg_refresh_drain),
         .row_grant       (row_grant),
         .bank_demand     (txq_refresh_bank_demand[pc][NUM_BANKS-1:0]),

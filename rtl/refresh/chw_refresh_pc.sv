@@ -35,6 +35,7 @@ module chw_refresh_pc
     input logic                                  power_down,
     input logic                                  raa_clear,
     input logic                                  recfg_hold,
+    input logic                                  recfg_hold_taken,
     input logic                                  recfg_drain,
 
     // Command path
@@ -214,10 +215,18 @@ module chw_refresh_pc
   // up. A SID that reaches the fallback debt holds every bank of the PC for
   // one REFab, which pays every SID and restarts the rounds.
   logic refpb_fallback;
+  logic hold_release;
+  logic held;
 
   assign refpb_fallback = per_bank && (sid_fallback != '0);
+
+  // A new reconfiguration hold waits while a SID is at the fallback debt in
+  // either mode and a REFab can pay it
+  assign hold_release = recfg_hold && !recfg_hold_taken && !self_refresh &&
+      (sid_fallback != '0) && refab_allowed;
+  assign held = recfg_hold && !hold_release;
   assign hold_all = refab_allowed &&
-      ((!per_bank && (sid_urgent != '0)) || refpb_fallback || raa_ref_need);
+      ((!per_bank && (sid_urgent != '0)) || refpb_fallback || raa_ref_need || hold_release);
 
   // Timers in CK: tRFCpb after a completed round, and the tRFC of our own
   // last command for the idle report. Both add the grant-to-pin margin.
@@ -364,8 +373,8 @@ module chw_refresh_pc
   row_cand_t cand_next;
   logic urgent_next;
 
-  assign pick_allowed = refresh_enable && !self_refresh && !recfg_hold && !grant_pending_q &&
-      (!power_down || (sid_urgent != '0) || refpb_fallback);
+  assign pick_allowed = refresh_enable && !self_refresh && !held && !grant_pending_q &&
+      (!power_down || (sid_urgent != '0) || refpb_fallback || hold_release);
 
   always_comb begin
     cand_pick   = '0;
@@ -405,7 +414,7 @@ module chw_refresh_pc
 
   always_comb begin
     hold_next = '0;
-    if (refresh_enable && !self_refresh && !recfg_hold) begin
+    if (refresh_enable && !self_refresh && !held) begin
       if (hold_all) hold_next = '1;
       for (int ba = 0; ba < BANKS_PER_SID; ba++) begin
         if (refpb_lock_next.banks[ba])
@@ -469,7 +478,7 @@ module chw_refresh_pc
   assign refresh_urgent = urgent_q;
   assign bank_hold = hold_q;
   assign act_block = raa_at_mmt;
-  assign pc_idle = !cand_q.valid && !grant_pending_q && (rfc_wait_q == '0);
+  assign pc_idle = !cand_q.valid && !grant_pending_q && (rfc_wait_q == '0) && !hold_release;
   assign pc_alarm = alarm_q;
 
 endmodule

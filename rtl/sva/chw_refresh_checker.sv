@@ -12,6 +12,9 @@ module chw_refresh_checker
     input logic                                      rst_n,
     input logic                                      refresh_enable,
     input logic                                      recfg_hold,
+    input logic                                      recfg_hold_taken,
+    input logic                                      hold_release,
+    input logic                                      held,
     input logic                                      self_refresh,
     input logic                                      power_down,
     input logic                                      per_bank,
@@ -62,10 +65,25 @@ module chw_refresh_checker
   assert property (@(posedge clk) disable iff (!rst_n) refresh_grant |-> refresh_cand.valid);
 
   a_no_start_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) recfg_hold && $past(
-      recfg_hold
-  ) |-> !refresh_cand.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) held && $past(held) |-> !refresh_cand.valid)
   else $error("refresh candidate while held");
+
+  // A hold passes only a PC with a SID at the fallback debt, and once the
+  // sequencer has seen idle nothing starts until the hold drops
+  logic [NUM_SIDS-1:0] at_fallback;
+
+  for (genvar sid = 0; sid < NUM_SIDS; sid++) begin : g_fallback
+    assign at_fallback[sid] = (sid_debt[sid] >= debt_t'(DEBT_FALLBACK));
+  end
+
+  a_hold_release_at_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_release |-> recfg_hold && !recfg_hold_taken && hold_all && (at_fallback != '0))
+  else $error("reconfiguration hold passed without a SID at the fallback debt");
+
+  a_hold_taken_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) recfg_hold_taken |-> !refresh_cand.valid)
+  else $error("refresh candidate after the hold was taken");
 
   a_no_start_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) (!refresh_enable || self_refresh) && $past(
@@ -133,6 +151,9 @@ bind chw_refresh_pc chw_refresh_checker #(
     .rst_n             (rst_n),
     .refresh_enable    (refresh_enable),
     .recfg_hold        (recfg_hold),
+    .recfg_hold_taken  (recfg_hold_taken),
+    .hold_release      (hold_release),
+    .held              (held),
     .self_refresh      (self_refresh),
     .power_down        (power_down),
     .per_bank          (per_bank),

@@ -109,7 +109,15 @@ module tb_refresh
   int ref_raa[2][NUM_BANKS];
   longint ref_round_done_ck[2];
   int ref_acc;
+  int ref_refi = REFI_CK;
   longint now_ck;
+
+  // Reconfiguration stand-in: after the idle report under a hold, refresh
+  // must offer nothing until the commit
+  bit hold_taken = 0;
+  int commit_charges = 0;
+  int hold_waits = 0;
+  int hold_wait_max = 0;
 
   // Power-state stand-in
   // A power command queued here is granted in the next step on both PCs,
@@ -160,10 +168,22 @@ module tb_refresh
     return recfg_refresh_enable && cfg_refresh.raa_enable[cfg_arfm_level];
   endfunction
 
+  // A payment leaves the window once it is one tREFI old, with the tREFI in
+  // force at each moment, and does not return after a rise
+  task automatic prune_windows();
+    for (int pc = 0; pc < 2; pc++) begin
+      for (int sid = 0; sid < NUM_SIDS; sid++) begin
+        while (ref_window[pc][sid].size() > 0 && now_ck - ref_window[pc][sid][0] >= ref_refi) begin
+          void'(ref_window[pc][sid].pop_front());
+        end
+      end
+    end
+  endtask
+
   function automatic int window_count(int pc, int sid);
     int count = 0;
     for (int i = 0; i < ref_window[pc][sid].size(); i++) begin
-      if (now_ck - ref_window[pc][sid][i] < REFI_CK) count++;
+      if (now_ck - ref_window[pc][sid][i] < ref_refi) count++;
     end
     return count;
   endfunction
@@ -172,7 +192,7 @@ module tb_refresh
     int count;
     ref_debt[pc][sid] -= 16;
     ref_window[pc][sid].push_back(now_ck);
-    while (ref_window[pc][sid].size() > 0 && now_ck - ref_window[pc][sid][0] >= REFI_CK) begin
+    while (ref_window[pc][sid].size() > 0 && now_ck - ref_window[pc][sid][0] >= ref_refi) begin
       void'(ref_window[pc][sid].pop_front());
     end
     count = window_count(pc, sid);
@@ -383,6 +403,10 @@ module tb_refresh
       $error("debt alarm raised");
       errors++;
     end
+    if (hold_taken && any_candidate()) begin
+      $error("refresh candidate after the idle report under a hold");
+      errors++;
+    end
     if (errors > 20) $fatal(1, "too many errors");
   endtask
 
@@ -400,17 +424,24 @@ module tb_refresh
     end
 
     // Reference ledger for this cycle, with the device's CK outside
-    // self-refresh: SRE stops the count at its CK and SRX restarts it there
+    // self-refresh: SRE stops the count at its CK and SRX restarts it there.
+    // A committed tREFI at or below the count charges once and restarts it.
     now_ck = cycle * 3;
+    ref_refi = int'(cfg_timing.refi);
+    prune_windows();
     pwr_refresh_self_refresh = sr_level_next;
     if (power_cmd == ROW_SRE) device_ck = power_half / 2;
     else if (power_cmd == ROW_SRX) device_ck = 3 - power_half / 2;
     else device_ck = device_in_sr ? 0 : 3;
     tick = 0;
     if (recfg_refresh_enable) begin
-      if (ref_acc + device_ck >= REFI_CK) begin
+      if (device_ck > 0 && ref_acc >= ref_refi) begin
         tick = 1;
-        ref_acc = ref_acc + device_ck - REFI_CK;
+        ref_acc = 0;
+        commit_charges++;
+      end else if (ref_acc + device_ck >= ref_refi) begin
+        tick = 1;
+        ref_acc = ref_acc + device_ck - ref_refi;
       end else begin
         ref_acc += device_ck;
       end
@@ -548,6 +579,33 @@ module tb_refresh
       $error("check failed: %s", what);
       errors++;
     end
+  endtask
+
+  // An update as the sequencer runs it: hold, wait for the idle report
+  // with traffic going on, then no ACT and every bank closed for the rest of
+  // the sequence, and the commit of the new tREFI as the hold drops
+  task automatic update_refi(int refi, int quiet_cycles);
+    int saved_act = act_percent;
+    int saved_close = close_percent;
+    int waited = 0;
+    recfg_refresh_hold = 1'b1;
+    do begin
+      step();
+      waited++;
+    end while (!refresh_recfg_idle && waited < 5000);
+    check(refresh_recfg_idle, "refresh idle under the update's hold");
+    hold_waits++;
+    if (waited > hold_wait_max) hold_wait_max = waited;
+    step();
+    hold_taken = 1'b1;
+    act_percent = 0;
+    close_percent = 100;
+    run(quiet_cycles);
+    cfg_timing.refi = REFI_BITS'(refi);
+    recfg_refresh_hold = 1'b0;
+    hold_taken = 1'b0;
+    act_percent = saved_act;
+    close_percent = saved_close;
   endtask
 
   // Drain RAA through the DUT the way reconfiguration does: traffic off,
@@ -856,6 +914,42 @@ module tb_refresh
         check(max_debt <= urgent_debt + 16, $sformatf("debt held near the urgency level (%0d)",
                                                       max_debt));
         $display("power-down for %0d of %0d cycles, %0d wakes", power_down_cycles, cycle, wakes);
+      end
+
+      // tREFI cut from the longest value to a short one by updates under
+      // traffic, with the count of the long tREFI anywhere and the debt at
+      // its highest when the update starts. REFab mode runs at URGENT 8,
+      // REFpb mode with rounds that cannot keep up, so that it falls back.
+      "refi_cut": begin
+        automatic string mode;
+        automatic int short_refi = 600;
+        automatic int long_refi = (1 << REFI_BITS) - 1;
+        if (!$value$plusargs("mode=%s", mode)) mode = "refab";
+        cfg_refresh.per_bank = (mode == "refpb");
+        cfg_refresh.urgent_level = cfg_refresh.per_bank ? 4 : 8;
+        act_percent = 60;
+        demand_percent = 60;
+        close_percent = 3;
+        if (cfg_refresh.per_bank) begin
+          refpb_gap = 2 * short_refi / 3 / (16 * NUM_SIDS);
+          hot_banks = 4;
+          act_percent = 90;
+          close_percent = 1;
+        end
+        update_refi(short_refi, 20);
+        for (int n = 0; n < 8; n++) begin
+          for (int i = 0; i < 20 * short_refi && largest_ref_debt() < 112; i++) step();
+          run($urandom_range(0, short_refi / 3));
+          update_refi(long_refi, $urandom_range(5, 60));
+          run($urandom_range(200, long_refi / 3));
+          update_refi(short_refi, $urandom_range(5, 60));
+          run($urandom_range(0, 4 * short_refi / 3));
+        end
+        run(10 * short_refi / 3);
+        check(commit_charges >= 4, $sformatf("cuts charged at the commit (%0d)", commit_charges));
+        check(max_debt >= 112, $sformatf("debt reached the fallback level (max %0d)", max_debt));
+        $display("%0d updates, longest wait for the idle report %0d cycles, %0d charges at a commit",
+                 hold_waits, hold_wait_max, commit_charges);
       end
 
       default: $fatal(1, "unknown scenario %s", scenario);
