@@ -924,9 +924,11 @@ module tb_refresh
         automatic string mode;
         automatic int short_refi = 600;
         automatic int long_refi = (1 << REFI_BITS) - 1;
+        automatic int top_debt;
         if (!$value$plusargs("mode=%s", mode)) mode = "refab";
         cfg_refresh.per_bank = (mode == "refpb");
         cfg_refresh.urgent_level = cfg_refresh.per_bank ? 4 : 8;
+        top_debt = cfg_refresh.per_bank ? 112 : 128;
         act_percent = 60;
         demand_percent = 60;
         close_percent = 3;
@@ -938,6 +940,10 @@ module tb_refresh
         end
         update_refi(short_refi, 20);
         for (int n = 0; n < 8; n++) begin
+          // An update that starts at the highest debt and lasts nearly a
+          // tREFI after the idle report
+          for (int i = 0; i < 20 * short_refi && largest_ref_debt() < top_debt; i++) step();
+          update_refi(short_refi, $urandom_range(short_refi * 17 / 60, short_refi * 37 / 120));
           for (int i = 0; i < 20 * short_refi && largest_ref_debt() < 112; i++) step();
           run($urandom_range(0, short_refi / 3));
           update_refi(long_refi, $urandom_range(5, 60));
