@@ -448,23 +448,35 @@ a SID in any rolling tREFI. In REFpb mode a REFab also appears on the pins
 whenever a SID falls 7 tREFI behind, and in the catch-up after power-down or
 self-refresh.
 
-A committed change of tREFI keeps the CK counted since the last charge. The
-next charge comes when that count reaches the new tREFI, and the later ones
-every new tREFI. A count that already holds one or more new tREFI at the
-commit is charged once in each cycle from the commit on, until the count is
-below the new tREFI. The following examples start 4,000 CK after a charge:
+A committed tREFI takes effect in the cycle of the commit and keeps the CK
+counted since the last charge. If that count is below the new tREFI, the next
+charge comes when it reaches the new value and the later ones every new tREFI.
+If it is at or above the new tREFI, one charge is made in the cycle of the
+commit and the count restarts from zero, so a commit never charges twice. In
+self-refresh that charge comes in the first cycle after SRX. A payment
+leaves the rolling window once it is one tREFI old, with the tREFI in force
+at each moment, and a rise does not bring it back. The following examples
+start 4,000 CK after a charge at tREFI 5,571 CK:
 
 .. list-table::
    :header-rows: 1
 
    * - Change
      - Charges
-   * - tREFI 5,571 to 1,500 CK
-     - two in consecutive cycles from the commit, then about 1,000 CK of the
-       count is left, so the next comes about 500 CK later and then every
-       1,500 CK
-   * - tREFI 5,571 to 8,000 CK
-     - the next 4,000 CK after the commit, then every 8,000 CK
+   * - tREFI to 1,500 CK
+     - one in the cycle of the commit, then every 1,500 CK
+   * - tREFI to 4,500 CK
+     - 500 CK after the commit, then every 4,500 CK
+   * - tREFI to 8,000 CK
+     - 4,000 CK after the commit, then every 8,000 CK
+
+The limits above hold for every tREFI of at least the REFab latency that the
+specification gives (457 CK with the standard set), in both modes and across
+any change between such values. An update that starts while a SID of a PC is
+at 7 postponed waits until a REFab, sent in either mode, brings that SID to 6,
+and no SID leaves an update above 7. A tREFI below that latency is accepted,
+but the limits are not guaranteed. A charge past 8 postponed or a tenth
+payment in one tREFI then sets REFRESH_ALARM for the PC.
 
 Data on the pins
 ----------------

@@ -667,35 +667,77 @@ command boundary and the debt carries over. A completed round waits tRFCpb
 before the next REFpb or RFM.
 
 REFpb alone cannot always keep up. Each REFpb takes its own tRREFD slot and
-each completed round waits tRFCpb, so at a short tREFI the rounds of four SIDs
-can take nearly the whole interval. At tREFI 1,500 CK, for example, about
-1,460 CK of every tREFI on a PC goes to REFpb spacing and round gaps, and a
-SID under steady row-hit traffic falls further behind every tREFI. We
-therefore fall back to REFab in REFpb mode. When the debt of any SID of a PC
-reaches 7 tREFI, every bank of the PC is held, the open banks are precharged
-and a REFab is offered as soon as they are closed. It pays every SID of the PC
-and restarts their rounds, and REFpb resumes with the next REFpb pick.
+each completed round waits tRFCpb, so the rounds of the S SIDs of a PC need
+S x (16 x tRREFD + tRFCpb) CK of every tREFI even on an idle PC. That is
+1,456 CK in the large build and 364 CK in the small one with the standard set.
+At tREFI 1,500 CK, for example, a SID under steady row-hit traffic falls
+further behind every tREFI. We therefore fall back to REFab in REFpb mode. When
+the debt of any SID of a PC reaches 7 tREFI, every bank of the PC is held, the
+open banks are precharged and a REFab is offered as soon as they are closed.
+It pays every SID of the PC and restarts their rounds, and REFpb resumes with
+the next REFpb pick. Note that at URGENT 8 in REFpb mode every obligation is
+paid by this fallback, because the urgent rounds would start only above it.
 
-The threshold of 7 leaves room before the limit of 8. The debt grows only at
-the end of a tREFI, so a SID that has just reached 7 breaks the limit no
-sooner than two tREFI later. In that time the REFab needs only the following:
+The limits hold for any tREFI of at least the REFab latency *L*, the time from
+the charge that makes a SID urgent (or brings it to 7 in REFpb mode) to the
+REFab on the pins. In CK it is
 
-* two cycles for the hold to reach the queues;
-* closing the last bank opened, which is at most tRAS after its ACT or
-  WL + 2 + tWR after its last write, followed by tRP;
-* the tRFC of a refresh already issued, at most tRFCab;
-* the grant-to-pin delay of 9 CK.
+*L* = 6 + max(tRAS, WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9
 
-With the standard timing set this is about 48 + 22 + 372 + 9 CK, or some
-450 CK, well under one tREFI. The limit therefore holds for any tREFI longer
-than this sum, and a shorter tREFI is not guaranteed. The second
-tREFI of the margin covers a reconfiguration hold or a training window that
-delays the REFab. The REFab also waits while some SID of the PC has nine
-payments in its rolling window. That wait ends within one tREFI, and in REFpb
-mode it needs a SID that was itself near 7, because REFpb pulls in no more
-than the rest of one round. Note that at URGENT 8 in REFpb mode every
-obligation is paid by this fallback, because the urgent rounds would start
-only above it.
+which covers two cycles for the hold to reach the queues, closing the last
+bank opened, the tRFC of a refresh already issued and the grant-to-pin delay.
+With the standard set *L* is 6 + 48 + 22 + 372 + 9 = 457 CK, so the shortest
+tREFI that keeps the limits is 457 CK. In steady state a SID then gains one
+tREFI and loses one REFab per tREFI and never passes 8. The fallback at 7
+leaves a second tREFI in REFpb mode, and URGENT below 8 leaves 8 - URGENT
+more in REFab mode, for a training window or a power-down exit that delays
+the REFab. At URGENT 8 in REFab mode such a delay must fit in tREFI - *L*.
+The REFab also waits while some SID of the PC has nine payments in its
+rolling window. That wait ends within one tREFI, and it needs a SID that has
+paid ahead, which REFpb does by no more than the rest of one round.
+
+Software must keep tREFI at or above *L*, and the registers do not check it.
+Below *L* refresh runs by the same rules, but the limits are not guaranteed.
+A charge that takes a SID past 8 postponed, or a payment that finds nine in
+the window, sets REFRESH_ALARM for the PC. The debt is still counted, so
+refresh catches up once tREFI is raised.
+
+A new tREFI takes effect in the cycle of the commit. The timer keeps the CK
+it has counted since the last charge, and the rule depends on that count *C*
+and the new tREFI *N*:
+
+* *C* below *N*: the next charge comes when the count reaches *N*, and the
+  later ones every *N*.
+* *C* at or above *N*: one charge is made in the cycle of the commit and the
+  count restarts from zero.
+
+A commit therefore charges at most once, however far tREFI is cut. A cut is
+never charged later than a count scaled to the new tREFI would charge it,
+because the part of the old tREFI already counted is counted whole against
+the new one. A rise keeps the count unscaled and so charges later than a
+scaled count by up to *C* x (*N* / old tREFI - 1) CK. A payment leaves the
+rolling window once it is one tREFI old, with the tREFI in force at each
+moment, so a cut shortens the window at once and a rise does not bring back
+payments that had already left.
+For example, 4,000 CK after a charge at tREFI 5,571 CK, a cut to 1,500 CK
+charges once at the commit and then every 1,500 CK, a cut to 4,500 CK charges
+500 CK after the commit, and a rise to 8,000 CK charges 4,000 CK after it. A
+commit in self-refresh charges in the first cycle after SRX.
+
+An update holds new refresh starts, so the limits also need the debt to be low
+enough when the hold starts. A PC with a SID at 7 tREFI or more, whose REFab
+the window allows, keeps refreshing under a new hold in either mode. It holds
+every bank and sends REFab as in the fallback, and it reports idle to the
+sequencer only once every SID is below 7. The sequencer quiesces the channel
+only after the idle report of both PCs, so every SID enters the rest of the
+update at 6 or less. From then on refresh offers nothing until the commit.
+We require the rest of the update to be shorter than both the old and the
+new tREFI, which the standard set meets with room to spare. It then holds
+either one charge from the timer, after which the count is too small for the
+commit to charge, or the charge of the commit, so no SID leaves an update
+above 7. For example, a SID at 8 in REFab mode at URGENT 8 when an update
+starts is paid down to 6 before the sequencer quiesces, and leaves an update
+that cuts tREFI below its count at 7.
 
 The tREFI timer counts the CK that the device spends outside self-refresh.
 Refresh cannot issue during a stay, and the device stops and restarts its own
