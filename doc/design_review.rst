@@ -491,8 +491,9 @@ Refresh at a short tREFI
 ------------------------
 
 A top-level run at a short tREFI showed that REFpb rounds alone can fall
-behind for good. The row gives that case and the fallback to REFab that
-fixes it.
+behind for good. Row F1 gives that case and the fallback to REFab that fixes
+it. Rows F2 and F3 came from working live tREFI changes through the ledger
+and the update sequence.
 
 .. list-table::
    :header-rows: 1
@@ -508,3 +509,13 @@ fixes it.
      - high
      - A SID whose debt reaches 7 tREFI in REFpb mode holds every bank of its PC for one REFab, which pays every SID and restarts the rounds. The margin of two tREFI covers closing the banks, a tRFCab in flight and a reconfiguration hold.
      - ``refresh_refpb_fallback*`` (fails without the fallback); ``sched_conflict_refpb_refi_large`` (no refresh violation, but still marked xfail for its read-wait bound and a queue check at the release of a hold)
+   * - F2
+     - tREFI cut from 16,383 to 600 CK by an update when 16,000 CK have been counted since the last charge: the count holds 26 new tREFI, and charging each of them at the commit takes every SID far past 8 in 26 cycles.
+     - high
+     - A commit that finds the count at or past the new tREFI charges once and restarts the count. The specification states the rule and the REFab latency that bounds the legal tREFI.
+     - ``refresh_refi_cut_*`` (the old rule fails on the debt compare); formal ``refi_change_ab``, ``refi_change_pb``
+   * - F3
+     - REFab mode, URGENT 8, tREFI 600 CK: an update starts at the charge that brings a SID to 8 and runs nearly a tREFI after the idle report. The hold keeps the REFab back until the commit, and the next charge makes 9.
+     - high
+     - A PC with a SID at 7 or more keeps sending REFab under a new hold and reports idle only below 7, so every SID enters the rest of an update at 6 or less.
+     - ``refresh_refi_cut_refab`` (fails without the wait); formal ``refi_change_ab``
