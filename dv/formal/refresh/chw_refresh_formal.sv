@@ -15,6 +15,10 @@ module chw_refresh_formal
     parameter  bit MODE_SWITCH    = 1'b0,
     parameter  bit PULL_IN        = 1'b0,
     parameter  bit POWER_DOWN     = 1'b0,
+    parameter  bit PRELOAD        = 1'b0,
+    parameter  int PRELOAD_REFI   = 6,
+    parameter  bit HOLD           = 1'b0,
+    parameter  int HOLD_MAX       = 6,
     parameter  bit CHECK_LEDGER   = 1'b1,
     parameter  bit CHECK_RAA      = 1'b0,
     parameter  bit CHECK_RFM      = 1'b0,
@@ -27,14 +31,18 @@ module chw_refresh_formal
 
     // Free choices of the environment
     input logic       [          1:0] pack_refresh_grant_in,
-    input logic       [          1:0] other_valid,
-    input row_req_t   [          1:0] other_req,
-    input half_t      [          1:0] grant_half,
-    input logic       [MAX_BANKS-1:0] bank_demand          [2],
+    input logic       [          1:0] other_valid_in,
+    input row_req_t   [          1:0] other_req_in,
+    input half_t      [          1:0] grant_half_in,
+    input logic       [MAX_BANKS-1:0] bank_demand_in       [2],
     input logic                       recfg_refresh_drain,
     input logic                       per_bank_next,
     input logic                       power_down_next,
-    input logic       [          1:0] cfg_arfm_level_next
+    input logic       [          1:0] cfg_arfm_level_next,
+    input logic                       preload_end,
+    input logic                       hold_start,
+    input logic                       hold_commit,
+    input logic       [REFI_BITS-1:0] refi_next
 );
 
   // Reset in the first cycle only
@@ -47,22 +55,81 @@ module chw_refresh_formal
     else assume (rst_n);
   end
 
-  // Configuration, fixed for the run except the ARFM level
+  // Configuration, fixed for the run except the ARFM level and tREFI
   // Registers without reset that only hold their value start from any value
   // the assumptions allow, which is how the solver picks a configuration.
   refresh_cfg_t cfg_fixed;
   refresh_cfg_t cfg_refresh;
+  logic [REFI_BITS-1:0] refi_q;
   logic [REFI_BITS-1:0] cfg_refi;
   logic [LONG_TIMER_BITS-1:0] cfg_rfcab;
   logic [LONG_TIMER_BITS-1:0] cfg_rfcpb;
   timing_t cfg_timing;
   logic [1:0] cfg_arfm_level_q;
+  logic commit;
 
   always_ff @(posedge clk) begin
     cfg_fixed <= cfg_fixed;
-    cfg_refi <= cfg_refi;
+    refi_q <= commit ? refi_next : refi_q;
     cfg_rfcab <= cfg_rfcab;
     cfg_rfcpb <= cfg_rfcpb;
+  end
+
+  // Preload, when PRELOAD is set
+  // The run starts with a tREFI of PRELOAD_REFI CK and no service bounds, so
+  // that any debt up to 8 and any timer phase is reached within a few cycles.
+  // The checks hold from reset on. The debt stays at 7 or less in the
+  // preload by assumption, so it leaves the preload at 8 at most. The preload ends once, at a cycle the solver
+  // picks, by a change to the legal tREFI of the run.
+  logic preload_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) preload_q <= PRELOAD;
+    else if (preload_end) preload_q <= 1'b0;
+  end
+
+  assign cfg_refi = preload_q ? REFI_BITS'(PRELOAD_REFI) : refi_q;
+
+  always_comb begin
+    if (preload_q) begin
+      for (int s = 0; s < NUM_SIDS; s++) begin
+        assume (g_check[0].u_props.obs_debt_q[s] <= DEBT_MAX - REFS_PER_ROUND);
+      end
+    end
+  end
+
+  // Reconfiguration hold, when HOLD is set
+  // A hold waits for the idle report, then runs at most HOLD_MAX cycles
+  // without ACT, as the rest of an update does, and ends with the commit of a
+  // new tREFI. Refresh must offer nothing after the idle report.
+  typedef enum logic [1:0] {
+    HOLD_NONE,
+    HOLD_WAIT,
+    HOLD_QUIET
+  } hold_state_e;
+
+  hold_state_e hold_state_q;
+  logic [$clog2(HOLD_MAX+1)-1:0] quiet_count_q;
+  logic recfg_refresh_hold;
+  logic refresh_recfg_idle;
+
+  assign commit = (hold_state_q == HOLD_QUIET) &&
+      (hold_commit || (quiet_count_q == ($clog2(HOLD_MAX + 1))'(HOLD_MAX - 1)));
+  assign recfg_refresh_hold = (hold_state_q != HOLD_NONE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_state_q  <= HOLD_NONE;
+      quiet_count_q <= '0;
+    end else begin
+      unique case (hold_state_q)
+        HOLD_NONE: if (HOLD && !preload_q && hold_start) hold_state_q <= HOLD_WAIT;
+        HOLD_WAIT: if (refresh_recfg_idle) hold_state_q <= HOLD_QUIET;
+        HOLD_QUIET: if (commit) hold_state_q <= HOLD_NONE;
+        default: hold_state_q <= HOLD_NONE;
+      endcase
+      quiet_count_q <= (hold_state_q == HOLD_QUIET) ? quiet_count_q + 1'b1 : '0;
+    end
   end
 
   // The REFab/REFpb mode may change in any cycle when MODE_SWITCH is set
@@ -85,7 +152,8 @@ module chw_refresh_formal
   end
 
   always_comb begin
-    assume (cfg_refi >= REFI_BITS'(REFI_MIN) && cfg_refi <= REFI_BITS'(REFI_MAX));
+    assume (refi_q >= REFI_BITS'(REFI_MIN) && refi_q <= REFI_BITS'(REFI_MAX));
+    assume (refi_next >= REFI_BITS'(REFI_MIN) && refi_next <= REFI_BITS'(REFI_MAX));
     assume (cfg_rfcab <= LONG_TIMER_BITS'(RFC_MAX) && cfg_rfcpb <= LONG_TIMER_BITS'(RFC_MAX));
     // Pull-in REFabs come only from an ARFM drain, which needs RAA counts
     if (!CHECK_RAA && !CHECK_RFM && !PULL_IN) assume (cfg_refresh.raa_enable == '0);
@@ -122,6 +190,26 @@ module chw_refresh_formal
     if (power_down_q && any_cand && wake_wait_q == 2'(WAKE_BOUND - 1)) assume (!power_down_next);
   end
 
+  // Environment inputs per PC
+  // PC1 is kept idle, or with HOLD it gets the same commands as PC0, so that
+  // its idle report follows PC0's and synthesis merges the two copies.
+  localparam bit MIRROR = HOLD;
+
+  logic [1:0] pc_grant_in;
+  logic [1:0] other_valid;
+  row_req_t [1:0] other_req;
+  half_t [1:0] grant_half;
+  logic [MAX_BANKS-1:0] bank_demand[2];
+
+  for (genvar pc = 0; pc < 2; pc++) begin : g_input
+    localparam int SOURCE = (MIRROR && pc == 1) ? 0 : pc;
+    assign pc_grant_in[pc] = pack_refresh_grant_in[SOURCE];
+    assign other_valid[pc] = other_valid_in[SOURCE];
+    assign other_req[pc] = other_req_in[SOURCE];
+    assign grant_half[pc] = grant_half_in[SOURCE];
+    assign bank_demand[pc] = bank_demand_in[SOURCE];
+  end
+
   // Unit under proof
   pc_grants_t pack_pc_grants[2];
   logic [MAX_BANKS-1:0] pack_bank_open[2];
@@ -130,7 +218,6 @@ module chw_refresh_formal
   row_cand_t refresh_pack_cand[2];
   logic refresh_pack_urgent[2];
   logic pack_refresh_grant[2];
-  logic refresh_recfg_idle;
   logic refresh_recfg_raa_zero;
   logic [1:0] refresh_csr_debt_alarm;
 
@@ -151,7 +238,7 @@ module chw_refresh_formal
       .refresh_pack_urgent     (refresh_pack_urgent),
       .pack_refresh_grant      (pack_refresh_grant),
       .recfg_refresh_enable    (1'b1),
-      .recfg_refresh_hold      (1'b0),
+      .recfg_refresh_hold      (recfg_refresh_hold),
       .refresh_recfg_idle      (refresh_recfg_idle),
       .recfg_refresh_drain     (recfg_refresh_drain),
       .refresh_recfg_raa_zero  (refresh_recfg_raa_zero),
@@ -207,7 +294,7 @@ module chw_refresh_formal
 
     assign own_bank = refresh_pack_cand[pc].req.bank;
     assign other_bank = other_req[pc].bank;
-    assign pack_refresh_grant[pc] = pack_refresh_grant_in[pc];
+    assign pack_refresh_grant[pc] = pc_grant_in[pc];
     assign pack_pc_grants[pc] = grants_q;
     assign pack_bank_open[pc] = MAX_BANKS'(open_q);
 
@@ -268,8 +355,8 @@ module chw_refresh_formal
         assume (!other_valid[pc]);
         assume (!grant_half[pc][0]);
       end
-      if (pc == 1 || !CHECK_LEDGER) assume (!pack_refresh_grant[pc]);
-      if (pc == 1) assume (!other_valid[pc]);
+      if ((pc == 1 && !MIRROR) || !CHECK_LEDGER) assume (!pack_refresh_grant[pc]);
+      if (pc == 1 && !MIRROR) assume (!other_valid[pc]);
       if (other_valid[pc]) begin
         if (CHECK_LEDGER) assume (other_req[pc].cmd inside {ROW_ACT, ROW_PREPB, ROW_PREAB});
         else assume (other_req[pc].cmd inside {ROW_ACT, ROW_PREPB, ROW_PREAB, ROW_REFAB,
@@ -281,6 +368,7 @@ module chw_refresh_formal
         assume (!open_now[other_bank] && !acted_q[other_bank]);
         assume (!hold_q[other_bank] && !block_q[other_bank]);
         assume (!recfg_refresh_drain);
+        assume (hold_state_q != HOLD_QUIET);
       end
     end
 
@@ -293,12 +381,12 @@ module chw_refresh_formal
         close_wait_q <= '0;
       end else begin
         if (refresh_pack_cand[pc].valid && refresh_pack_urgent[pc] && refresh_legal &&
-            !pack_refresh_grant[pc]) begin
+            !pack_refresh_grant[pc] && !preload_q) begin
           grant_wait_q <= grant_wait_q + 1'b1;
         end else begin
           grant_wait_q <= '0;
         end
-        if ((open_now & NUM_BANKS'(refresh_txq_bank_hold[pc])) != '0) begin
+        if ((open_now & NUM_BANKS'(refresh_txq_bank_hold[pc])) != '0 && !preload_q) begin
           close_wait_q <= close_wait_q + 1'b1;
         end else begin
           close_wait_q <= '0;
@@ -322,7 +410,8 @@ module chw_refresh_formal
         .CHECK_LEDGER  (CHECK_LEDGER),
         .CHECK_RAA     (CHECK_RAA),
         .CHECK_RFM     (CHECK_RFM),
-        .RAA_BANK      (RAA_BANK)
+        .RAA_BANK      (RAA_BANK),
+        .REFI_CAP      (REFI_MAX)
     ) u_props (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -339,6 +428,29 @@ module chw_refresh_formal
         .sid_window_full(u_refresh.g_pc[pc].u_pc.sid_window_full),
         .raa            (u_refresh.g_pc[pc].u_pc.u_raa.raa_q)
     );
+  end
+
+  // Nothing is offered once the hold has been taken
+  always @(posedge clk) begin
+    if (rst_n && HOLD) begin
+      hold_quiet : assert (hold_state_q != HOLD_QUIET || !refresh_pack_cand[0].valid);
+    end
+  end
+
+  // The fallback reached after the preload: a SID at 7 and 8 postponed, and
+  // a REFab that pays a SID at 8
+  logic signed [DEBT_BITS+1:0] obs_debt;
+  logic refab_seen;
+
+  assign obs_debt = g_check[0].u_props.obs_debt_q[0];
+  assign refab_seen = g_pc[0].grants_q.row.valid && (g_pc[0].grants_q.row.req.cmd == ROW_REFAB);
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK_LEDGER) begin
+      fallback_debt_seven : cover (!preload_q && obs_debt == 7 * REFS_PER_ROUND);
+      fallback_debt_eight : cover (!preload_q && obs_debt == 8 * REFS_PER_ROUND);
+      fallback_debt_paid : cover (!preload_q && obs_debt == 8 * REFS_PER_ROUND && refab_seen);
+    end
   end
 
 endmodule

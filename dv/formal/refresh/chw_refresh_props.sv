@@ -9,6 +9,7 @@ module chw_refresh_props
     parameter  bit CHECK_RAA      = 1'b1,
     parameter  bit CHECK_RFM      = 1'b1,
     parameter  int RAA_BANK       = -1,
+    parameter  int REFI_CAP       = (1 << REFI_BITS) - 1,
     localparam int NUM_SIDS       = 1 << SID_BITS,
     localparam int NUM_BANKS      = BANKS_PER_SID << SID_BITS
 ) (
@@ -75,7 +76,9 @@ module chw_refresh_props
   // The tREFI timer runs in CK and carries its remainder, so that a tREFI
   // that is not a multiple of three CK still averages out exactly. It counts
   // the CK that the device spends outside self-refresh, from the SRE and SRX
-  // halves in the broadcast, and so runs one cycle behind the grants.
+  // halves in the broadcast, and so runs one cycle behind the grants. When a
+  // new tREFI finds the count already at or past it, one charge is made in
+  // the next CK outside self-refresh and the count starts again from zero.
   logic [AGE_BITS-1:0] obs_refi_q;
   logic [AGE_BITS-1:0] obs_refi_step;
   logic [AGE_BITS-1:0] obs_device_ck;
@@ -95,8 +98,12 @@ module chw_refresh_props
     else obs_device_ck = AGE_BITS'(CK_PER_CYCLE);
   end
 
+  logic obs_overdue;
+
   assign obs_refi_step = obs_refi_q + obs_device_ck;
-  assign obs_tick = refresh_enable && (cfg_refi != '0) && (obs_refi_step >= AGE_BITS'(cfg_refi));
+  assign obs_overdue = (obs_refi_q >= AGE_BITS'(cfg_refi));
+  assign obs_tick = refresh_enable && (cfg_refi != '0) && (obs_device_ck != '0) &&
+      (obs_refi_step >= AGE_BITS'(cfg_refi));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,6 +113,7 @@ module chw_refresh_props
       if (sre) obs_self_refresh_q <= 1'b1;
       else if (srx) obs_self_refresh_q <= 1'b0;
       if (!refresh_enable) obs_refi_q <= '0;
+      else if (obs_tick && obs_overdue) obs_refi_q <= '0;
       else if (obs_tick) obs_refi_q <= obs_refi_step - AGE_BITS'(cfg_refi);
       else obs_refi_q <= obs_refi_step;
     end
@@ -124,18 +132,26 @@ module chw_refresh_props
 
   // Rolling tREFI window per SID
   // We keep the age in CK of the last nine payments. A tenth payment must
-  // come at least tREFI after the oldest of them.
+  // come at least tREFI after the oldest of them. A payment leaves the
+  // window once its age reaches the tREFI in force and stays out after a
+  // rise. Ages stop at the largest tREFI of the run.
   age_t [NUM_SIDS-1:0][WINDOW_LIMIT-1:0] obs_age_q;
   logic [NUM_SIDS-1:0][WINDOW_LIMIT-1:0] obs_age_valid_q;
+  logic [NUM_SIDS-1:0][WINDOW_LIMIT-1:0] obs_age_live;
   logic [NUM_SIDS-1:0] window_ok;
 
   function automatic age_t age_step(input age_t age);
-    return (age >= age_t'(cfg_refi)) ? age : age + age_t'(CK_PER_CYCLE);
+    return (age >= age_t'(REFI_CAP)) ? age : age + age_t'(CK_PER_CYCLE);
   endfunction
 
   for (genvar s = 0; s < NUM_SIDS; s++) begin : g_window
     assign window_ok[s] = !obs_age_valid_q[s][WINDOW_LIMIT-1] ||
         (obs_age_q[s][WINDOW_LIMIT-1] + age_t'(edge_ck) >= age_t'(cfg_refi));
+
+    for (genvar k = 0; k < WINDOW_LIMIT; k++) begin : g_live
+      assign obs_age_live[s][k] = obs_age_valid_q[s][k] &&
+          (age_step(obs_age_q[s][k]) < age_t'(cfg_refi));
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -145,10 +161,11 @@ module chw_refresh_props
         obs_age_valid_q[s] <= '0;
       end else begin
         for (int k = 0; k < WINDOW_LIMIT; k++) obs_age_q[s][k] <= age_step(obs_age_q[s][k]);
+        obs_age_valid_q[s] <= obs_age_live[s];
         if (obs_paid[s]) begin
           obs_age_q[s][0] <= age_t'(CK_PER_CYCLE) - age_t'(edge_ck);
           for (int k = 1; k < WINDOW_LIMIT; k++) obs_age_q[s][k] <= age_step(obs_age_q[s][k-1]);
-          obs_age_valid_q[s] <= {obs_age_valid_q[s][WINDOW_LIMIT-2:0], 1'b1};
+          obs_age_valid_q[s] <= {obs_age_live[s][WINDOW_LIMIT-2:0], 1'b1};
         end
       end
     end
