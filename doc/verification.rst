@@ -82,7 +82,7 @@ Test levels
      - every single-pin error and 600 double errors against reedsolo, WL and RL placement at many values, DBIac and its resets, DPAR, completion-FIFO pressure, RMW routing
    * - ``refresh.list``
      - ``chw_refresh``, ``chw_recfg``
-     - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up, initialization, updates, ARFM change, the training race, reset in an MRS sequence
+     - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, tREFI cuts from the longest value to 600 CK and updates at the highest debt in each mode, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up, initialization, updates, ARFM change, the training race, reset in an MRS sequence
    * - ``csr.list``
      - ``chw_csr``
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
@@ -244,6 +244,41 @@ so on eight idle cores the step should end in about two minutes.
      - bounded to depth 40
      - pass
      - 47s
+
+Five refresh tasks were added later, for the REFpb fallback and live tREFI
+changes. All 18 refresh tasks were then run again with ``scripts/formal.sh``
+on the refresh folder alone, two tasks in parallel, on a machine at a load
+of about 55 on 8 cores. All passed within the limits, in 1,387 s of
+processor time together, the longest 181 s. The slot-packing tasks were not
+run again. The new tasks took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Result
+     - Processor time
+   * - ``refresh_fallback_pb``
+     - bounded to depth 48
+     - pass
+     - 181s
+   * - ``refresh_fallback_ab``
+     - bounded to depth 48
+     - pass
+     - 164s
+   * - ``refresh_refi_change_ab``
+     - bounded to depth 36
+     - pass
+     - 79s
+   * - ``refresh_refi_change_pb``
+     - bounded to depth 36
+     - pass
+     - 91s
+   * - ``refresh_fallback_reach``
+     - cover, depth 24
+     - all three covers reached (steps 16, 18, 18)
+     - 35s
 
 Each property is written twice in its ``*_props.sv`` module: once as a
 one-expression assertion for the proof, and once as concurrent SVA under

@@ -63,7 +63,10 @@ What is built and runs at the top level in both builds:
 - Refresh per SID with REFab and REFpb (switchable at any time), at most 8
   postponed and 9 per rolling tREFI, REFab for a SID that REFpb leaves 7
   tREFI behind, RAA counters per bank, RFM and all four ARFM levels, sent only
-  where Table 37 says the device recognizes RFM.
+  where Table 37 says the device recognizes RFM. A tREFI commit charges at
+  most once, and an update waits while a SID is 7 tREFI behind, so the limits
+  hold across live tREFI changes for every tREFI of at least the REFab
+  latency (457 CK with the standard set).
 - Initialization, the only MRS issuer, live timing and MR updates with one-cycle
   commit (delayed by the new tRC or tFAW when an update raises either), and an
   ARFM level change across all channels; an optional fill of the configured
@@ -123,7 +126,7 @@ figure in their log under `build/test/`.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound | 93.3% to 94.6% per port (large build, seed 1), 92.3% to 92.6% (small, seed 1), 92.6% to 93.8% (small, seed 2), 93.3% to 94.1% (large, seed 2) of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 22 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
-| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 183 (small) | `make test TESTS=sched_starve_refpb` |
+| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 190 (small) | `make test TESTS=sched_starve_refpb` |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Both measured on this revision before the reconfiguration commit wait and the REFpb fallback were merged | `make synth` |
 | clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 10 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
 | power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 93% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
@@ -132,7 +135,7 @@ figure in their log under `build/test/`.
 | routed netlists against the RTL | proved equal | the 9 routed units above proved | `make pnr-UNIT` |
 | gate level, small build (448,549 cells) | one top-level test passes; reset from x leaves every control output known | `random` and the reset-from-x test pass, on the RTL before this revision's timing work | `make gatelevel` |
 | ordering and grant-stage models | no error | 11,553, 170 and 146 states, no error | `make model` |
-| proofs at small sizes | refresh and slot-packing invariants | 15 tasks pass: 6 unbounded proofs by PDR, 9 bounded at depths 8 to 60 cycles (`dv/formal/*/README.rst`) | `make formal` |
+| proofs at small sizes | refresh and slot-packing invariants | 15 tasks pass: 6 unbounded proofs by PDR, 9 bounded at depths 8 to 60 cycles (`dv/formal/*/README.rst`). After the fallback and tREFI-change tasks were added, all 18 refresh tasks pass (4 more bounded at depths 36 and 48, and a cover task), run with the refresh folder alone in 1,387 s of processor time | `make formal` |
 | one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 39 rows: 33 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26). Row 46 survived the test it was drawn with and is killed by `refresh_raa`, run alone after the CI run | `make mutants` |
 | line and branch coverage of `rtl/` | at least 90% each | not measured on this revision (see the known issues) | `make coverage` |
 | test plan's cover points | each hit at least once | counted by the testbench, not summed over the lists on this revision | `make coverage` |
@@ -193,12 +196,15 @@ a test or a review.
   lowers its RAA count, which takes longer than the bound the specification
   gives for the oldest aged request; that bound does not count RAA blocks.
   No ACT went to a bank at RAAMMT, and the channel model saw no violation.
-- The REFpb fallback keeps the postponement limit only for a tREFI longer
-  than about 450 CK at the standard set; a tREFI cut from a very long to a
-  very short value charges many obligations at once and can pass 8. The
-  formal refresh tasks stop before a debt of 7, so the fallback is checked in
-  simulation only. The channel model takes a new tREFI when the test writes
-  the timing set, up to one update before the controller's commit.
+- The refresh limits are guaranteed only for a tREFI of at least the REFab
+  latency that the specification gives (457 CK with the standard set) and
+  for updates whose sequence after the idle report is shorter than one
+  tREFI. The registers accept a shorter tREFI, and REFRESH_ALARM is then
+  the only report of a limit passed. The fallback and tREFI-change proofs
+  start from a preload at a 6 CK tREFI rather than from reset, cover about
+  two tREFI after it and only changes between 36 and 60 CK. The channel
+  model takes a new tREFI when the test writes the timing set, up to one
+  update before the controller's commit.
 - In REFpb mode, traffic that arrives between a refresh wake and its first
   catch-up REFab meets a debt that is already urgent, so urgent REFpb rounds
   run under that traffic.
