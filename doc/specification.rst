@@ -218,7 +218,9 @@ its own row. In the cycle of its own pick a request still counts, so a write of
 one 32 B burst is never offered in the cycle it is picked. It waits one cycle
 in its window slot, and a write with a write to another row of its bank queued
 behind it then carries auto-precharge. A read always issues both bursts, and
-the decision is made for the second one. An RMW fill of one burst is offered at
+the decision is made for the second one. Auto-precharge is kept off a burst
+while another request of its bank waits in the window or is picked in the
+same cycle, so a hit picked just behind it still finds the row open. An RMW fill of one burst is offered at
 once, because the write of its own entry follows on the same row.
 
 No precharge is sent to a bank with a request in the window or picked in this
