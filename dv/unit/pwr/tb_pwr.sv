@@ -875,6 +875,48 @@ module tb_pwr;
     open_banks_when_free = 1'b0;
   endtask
 
+  // Idle times past the range of the idle counter, and an exit time short
+  // enough that the hold drops in the cycle after PDX
+  task automatic run_long_idle();
+    longint first_idle;
+
+    // The idle count saturates at 65,535 cycles and the self-refresh units go on
+    cfg_pwr.pd_idle = 16'd0;
+    cfg_pwr.sr_idle = 16'd70;
+    axi_pwr_busy = 1'b1;
+    wait_cycles(3);
+    axi_pwr_busy = 1'b0;
+    first_idle   = cycle;
+    wait_state(DEV_SELF_REFRESH, 75000, "long sr idle");
+    if (hold_rise != first_idle + 70 * 1024 + 3) begin
+      $error("long self-refresh hold at %0d, expected %0d", hold_rise, first_idle + 70 * 1024 + 3);
+      errors++;
+    end
+    if (entries_pd != 0) begin
+      $error("%0d power-down entries with PD_IDLE 0", entries_pd);
+      errors++;
+    end
+    cfg_pwr.sr_idle = 16'd0;
+    leave_power_state("long sr idle exit");
+
+    // tXP of one CK has passed by the cycle after the PDX grant
+    cfg_timing.xp = CK_TIMER_BITS'(1);
+    cfg_pwr.pd_idle = 16'd3;
+    wait_state(DEV_POWER_DOWN, 200, "short xp entry");
+    cfg_pwr.pd_idle = 16'd0;
+    axi_pwr_wake = 1'b1;
+    wait_state(DEV_ACTIVE, 400, "short xp exit");
+    wait_hold_released(100, "short xp hold");
+    if (hold_fall != exit_release(last_exit_grant, 1)) begin
+      $error("tXP 1: hold released at %0d, expected %0d", hold_fall,
+             exit_release(last_exit_grant, 1));
+      errors++;
+    end
+    axi_pwr_wake = 1'b0;
+    cfg_timing.xp = CK_TIMER_BITS'(XP_CK);
+    wait_cycles(5);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random scenario
 
@@ -943,6 +985,7 @@ module tb_pwr;
       "min_stay": run_min_stay();
       "raa_boundary": run_raa_boundary();
       "reset_states": run_reset_states();
+      "long_idle": run_long_idle();
       "random": run_random(200000);
       default: begin
         $error("unknown scenario %s", scenario);
