@@ -8,7 +8,7 @@ module tb_pwr;
 
   import chw_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int WATCHDOG_CYCLES = 4000000;
   localparam int XP_CK = 8;
   localparam int XS_CK = 40;
   localparam int HALF_MARGIN_CK = 2;
@@ -917,6 +917,27 @@ module tb_pwr;
     wait_cycles(5);
   endtask
 
+  // A self-refresh stay past the range of the stay count in CK (2^23 CK, or
+  // 2,796,203 cycles), with tRAASRF at its largest, still clears RAA at SRX
+  task automatic run_long_self_refresh();
+    int clears_before;
+    cfg_refresh.raasrf = 12'hfff;
+    clears_before = raa_clears;
+    pulse_sr_enter();
+    wait_state(DEV_SELF_REFRESH, 100, "long stay entry");
+    wait_cycles(2800000);
+    pulse_sr_exit();
+    wait_state(DEV_ACTIVE, 100, "long stay exit");
+    wait_cycles(2);
+    if (raa_clears != clears_before + 1) begin
+      $error("self-refresh stay of %0d cycles: %0d RAA clears, expected 1",
+             last_exit_grant - last_entry_grant, raa_clears - clears_before);
+      errors++;
+    end
+    wait_hold_released(100, "long stay hold");
+    cfg_refresh.raasrf = 12'd1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random scenario
 
@@ -986,6 +1007,7 @@ module tb_pwr;
       "raa_boundary": run_raa_boundary();
       "reset_states": run_reset_states();
       "long_idle": run_long_idle();
+      "long_self_refresh": run_long_self_refresh();
       "random": run_random(200000);
       default: begin
         $error("unknown scenario %s", scenario);
