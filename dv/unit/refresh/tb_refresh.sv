@@ -684,6 +684,18 @@ module tb_refresh
         check(max_window == 9, $sformatf("9 refreshes in one tREFI reached (max %0d)", max_window));
       end
 
+      // URGENT above 8 acts as 8, so saturating traffic still stops the debt
+      // at 8 postponed
+      "urgent_cap": begin
+        saturate = 1;
+        act_percent = 90;
+        close_percent = 1;
+        cfg_refresh.urgent_level = 15;
+        cfg_refresh.per_bank = 1'b0;
+        run(12 * REFI_CK / 3);
+        check(max_debt == 128, $sformatf("debt stopped at 8 postponed (max %0d)", max_debt));
+      end
+
       // One SID kept busy, the others idle
       "busy_sid": begin
         busy_sid0 = 1;
