@@ -45,8 +45,8 @@
 //   and stop during self-refresh. A self-refresh of at least tRAASRF clears
 //   RAA.
 // - A new tREFI keeps the time since the last charge, as the interface
-//   document gives it for a commit, and any whole new tREFI that this time
-//   already holds is charged at once. The testbench passes the timing just
+//   document gives it for a commit, and a time that already holds the new
+//   tREFI is charged once at the change. The testbench passes the timing just
 //   before it requests the update, so the model takes the change up to one
 //   update ahead of the commit. A shorter tREFI is then charged slightly
 //   early. A longer one misses a charge that the old tREFI places inside

@@ -68,16 +68,25 @@ package hbm3_refresh_pkg;
     endfunction
 
     // A new tREFI counts from the last charge, as the interface document
-    // gives it. Charges that the time since then already holds are made in the
-    // next advance. In self-refresh only the time outside the stay counts.
+    // gives it. A time since then that already holds the new tREFI is charged
+    // once, now or at the end of a self-refresh stay, and the count restarts.
     function void set_refi(longint now, int refi_ck);
       longint halves = 2 * longint'(refi_ck);
       if (halves == refi_halves) return;
+      // Payments that have left the window stay out after a rise
+      for (int pc = 0; pc < MAX_PCS; pc++) begin
+        for (int sid = 0; sid < num_sids; sid++) begin
+          while (payments[pc][sid].size() > 0 && payments[pc][sid][0] <= now - refi_halves)
+          void'(payments[pc][sid].pop_front());
+        end
+      end
       if (frozen) begin
         frozen_remaining += halves - refi_halves;
+        if (frozen_remaining < 0) frozen_remaining = 0;
       end else begin
         advance(now);
         next_accrual = last_accrual + halves;
+        if (next_accrual < now) next_accrual = now;
       end
       refi_halves = halves;
     endfunction

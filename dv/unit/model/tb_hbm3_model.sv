@@ -929,20 +929,23 @@ module tb_hbm3_model #(
       end
       "refi_shorter": begin
         // tREFI cut from 5571 to 1500 CK at CK 4000 with no refresh: the
-        // 3,988 CK since reset hold two new tREFI at once, and the ninth
-        // charge comes at CK 12 + 9 x 1500
+        // 3,988 CK since reset hold the new tREFI, so one charge is made at
+        // the change and the count restarts, and the ninth charge comes at
+        // CK 4000 + 8 x 1500
         expect_kind(V_REF_POSTPONED, 4 * 2);
         run_to_ck(4000);
         t.refi = 1500;
         u_model.set_timing(t);
         run_to_ck(4010);
-        expect_debt(2, "after the change");
-        run_to_ck(4520);
-        expect_debt(3, "one new tREFI after the second charge");
-        run_to_ck(13500);
+        expect_debt(1, "after the change");
+        run_to_ck(5490);
+        expect_debt(1, "before the first new tREFI ends");
+        run_to_ck(5520);
+        expect_debt(2, "one new tREFI after the change");
+        run_to_ck(15990);
         expect_debt(8, "before the ninth charge");
         if (u_model.violation_count(V_REF_POSTPONED) != 0) fail("postponement flagged early");
-        run_to_ck(13530);
+        run_to_ck(16030);
         expect_debt(9, "after the ninth charge");
       end
       "refi_longer": begin
