@@ -51,7 +51,12 @@
 //   update ahead of the commit. A shorter tREFI is then charged slightly
 //   early. A longer one misses a charge that the old tREFI places inside
 //   the update, so the model lags by one obligation until its next charge.
-// - A rolling tREFI holds the refreshes paid at halves in (now - tREFI, now].
+// - A rolling tREFI holds the refreshes paid at halves in (now - tREFI, now],
+//   with the tREFI in force at each moment, as the specification gives it. A
+//   payment leaves once it is one tREFI old, and a rise does not bring it
+//   back. The ledger takes a change when the testbench hands it over, so a
+//   rise handed over after the commit drops the payments that leave in
+//   between, which the specification would keep.
 // - MRS and SRE need every bank of both PCs idle, with tRP, tRFCab and tRFCpb
 //   over. PDE needs no idle bank. WDQS-to-CK mode takes REF, RFM, NOPs and MRS.
 // - Bank groups are counted per SID. Reads to another SID need tCCDR as well

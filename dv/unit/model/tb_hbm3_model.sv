@@ -969,6 +969,29 @@ module tb_hbm3_model #(
         run_to_ck(23030);
         expect_debt(9, "after the ninth charge");
       end
+      "refi_window_rise": begin
+        // tREFI raised from 2000 to 6000 CK at CK 2300, when the REFab of
+        // CK 40 has left the window and those of CK 412 to 1528 have not.
+        // Those four stay in for the new tREFI, so the sixth REFab after the
+        // change is the tenth in the window, and only that one is flagged.
+        expect_kind(V_REF_WINDOW, 4);
+        t.refi = 2000;
+        u_model.set_timing(t);
+        for (int i = 0; i < 5; i++) frames.refab(b + 372 * i, 0);
+        for (int i = 0; i < 6; i++) frames.refab(2400 + 372 * i, 0);
+        run_to_ck(2300);
+        if (u_model.refresh_window(0, 0) != 4)
+          fail($sformatf("window holds %0d before the change, expected 4",
+                         u_model.refresh_window(0, 0)));
+        t.refi = 6000;
+        u_model.set_timing(t);
+        run_to_ck(4200);
+        if (u_model.violation_count(V_REF_WINDOW) != 0) fail("window flagged before the tenth REFab");
+        if (u_model.refresh_window(0, 0) != 9)
+          fail($sformatf("window holds %0d after the fifth REFab of the new tREFI, expected 9",
+                         u_model.refresh_window(0, 0)));
+        run_out();
+      end
       default: $fatal(1, "unknown refresh rule %s", rule);
     endcase
   endtask
