@@ -35,52 +35,176 @@ task automatic run_and_watch_debt(int cycles_to_run, output int worst);
   end
 endtask
 
-// A REFab that lands on a PC while its REFpb round is partly done
-function automatic bit refab_interrupted_round(int channel);
-  int refpb_since[2];
-  refpb_since = '{0, 0};
-  foreach (decoders[channel].log[k]) begin
-    cmd_entry_t e;
-    e = decoders[channel].log[k];
-    if (e.kind == DEC_REFPB) refpb_since[e.pc]++;
-    if (e.kind == DEC_REFAB) begin
-      if (refpb_since[e.pc] % BANKS_PER_SID != 0) return 1;
-      refpb_since[e.pc] = 0;
-    end
+// REFpb rounds of channel 0, followed through the command log as it grows.
+// A REFab of a PC clears the rounds of all its SIDs, as the specification
+// has it. We keep what the last REFab of each PC cleared and how many rounds
+// each SID had completed by then.
+int modes_scan_next;
+int modes_repeats;
+logic [BANKS_PER_SID-1:0] modes_round[2][1 << MAX_SID_BITS];
+logic [BANKS_PER_SID-1:0] modes_cleared[2][1 << MAX_SID_BITS];
+int modes_complete[2][1 << MAX_SID_BITS];
+int modes_complete_at_refab[2][1 << MAX_SID_BITS];
+int modes_refab_count[2];
+int modes_refab_inside[2];
+
+function automatic void modes_scan_reset();
+  modes_scan_next = 0;
+  modes_repeats = 0;
+  modes_refab_count = '{0, 0};
+  modes_refab_inside = '{0, 0};
+  for (int pc = 0; pc < 2; pc++)
+  for (int sid = 0; sid < (1 << MAX_SID_BITS); sid++) begin
+    modes_round[pc][sid] = '0;
+    modes_cleared[pc][sid] = '0;
+    modes_complete[pc][sid] = 0;
+    modes_complete_at_refab[pc][sid] = 0;
   end
-  return 0;
 endfunction
 
-// REFab, then REFpb, then back to REFab in the middle of a round, with
-// traffic and the default urgency throughout
+function automatic void modes_scan();
+  for (; modes_scan_next < decoders[0].log.size(); modes_scan_next++) begin
+    cmd_entry_t e;
+    int sid;
+    int bank;
+    e = decoders[0].log[modes_scan_next];
+    if (e.kind == DEC_REFAB) begin
+      bit cut_short;
+      cut_short = 0;
+      for (int other = 0; other < (1 << MAX_SID_BITS); other++) begin
+        if (modes_round[e.pc][other] != '0) cut_short = 1;
+        modes_cleared[e.pc][other] = modes_round[e.pc][other];
+        modes_complete_at_refab[e.pc][other] = modes_complete[e.pc][other];
+        modes_round[e.pc][other] = '0;
+      end
+      modes_refab_count[e.pc]++;
+      if (cut_short) modes_refab_inside[e.pc]++;
+    end
+    if (e.kind != DEC_REFPB) continue;
+    sid  = int'(e.bank) / BANKS_PER_SID;
+    bank = int'(e.bank) % BANKS_PER_SID;
+    if (modes_round[e.pc][sid][bank]) modes_repeats++;
+    modes_round[e.pc][sid][bank] = 1'b1;
+    if (&modes_round[e.pc][sid]) begin
+      modes_round[e.pc][sid] = '0;
+      modes_complete[e.pc][sid]++;
+    end
+  end
+endfunction
+
+// REFab, then REFpb, then REFab in the middle of a round of channel 0, and
+// REFpb again once a REFab of that PC is on the pins, with traffic
+// throughout. The REFab must land inside the round, and every
+// SID whose round it cut short must then finish a whole round of 16 banks
+// refreshed after it.
 task automatic test_refresh_modes();
   int worst;
+  int phase_worst;
   int alarms;
   int refi_cycles;
+  int switch_pc;
+  int switch_sid;
+  int refab_before;
+  int refab_wait;
+  int least_debt;
+  bit found;
   reset_dut();
   init_zeroed(4096);
+  modes_scan_reset();
   refi_cycles = standard_timing().refi / CK_PER_CYCLE;
   foreach (masters[p]) masters[p].set_backpressure(20, 90, 2, 0);
   background_traffic(4000);
   run_and_watch_debt(3 * refi_cycles, worst);
   apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
-  run_and_watch_debt(3 * refi_cycles, worst);
-  // Leave REFpb mode as soon as a round is partly done on channel 0
-  for (int n = 0; n < 4 * refi_cycles; n++) begin
+  run_and_watch_debt(3 * refi_cycles, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+
+  // Leave REFpb mode while a round of channel 0 has 1 to 8 banks done, so
+  // that a REFpb already granted cannot finish it
+  switch_pc  = -1;
+  switch_sid = -1;
+  for (int n = 0; n < 4 * refi_cycles && switch_pc < 0; n++) begin
     @(posedge clk);
-    if (decoders[0].log.size() > 0 && decoders[0].log[$].kind == DEC_REFPB) break;
+    modes_scan();
+    for (int pc = 0; pc < 2; pc++)
+    for (int sid = 0; sid < (1 << SID_BITS); sid++)
+    if (switch_pc < 0 && modes_round[pc][sid] != '0 && $countones(
+            modes_round[pc][sid]
+        ) <= BANKS_PER_SID / 2) begin
+      switch_pc  = pc;
+      switch_sid = sid;
+    end
   end
+  if (switch_pc < 0) begin
+    tb_fail("no partly done round of channel 0 to switch in");
+    return;
+  end
+  apb.write(REG_REFRESH, refresh_value(0, 1, 0, 0, 0));
+  refab_before = modes_refab_count[switch_pc];
+  least_debt   = 0;
+  for (int sid = 0; sid < (1 << SID_BITS); sid++)
+    if (channels[0].refresh_debt(switch_pc, sid) < least_debt)
+      least_debt = channels[0].refresh_debt(switch_pc, sid);
+
+  // REFab mode at URGENT 1 until the next REFab of that PC is on the pins.
+  // Under traffic a REFab waits for urgency, so the wait is bounded by the
+  // tREFI that the channel model's debt needs to reach 1, plus one.
+  refab_wait = (2 - least_debt) * refi_cycles;
+  for (int n = 0; n < refab_wait && modes_refab_count[switch_pc] == refab_before; n++) begin
+    run_and_watch_debt(1, phase_worst);
+    if (phase_worst > worst) worst = phase_worst;
+    modes_scan();
+  end
+  if (modes_refab_count[switch_pc] == refab_before) begin
+    tb_fail($sformatf("no REFab of PC%0d in %0d cycles of REFab mode", switch_pc, refab_wait));
+    return;
+  end
+  $display("tb_hbmc: cycle %0d: REFab of PC%0d of channel 0 with banks %b of SID%0d done", cycle,
+           switch_pc, modes_cleared[switch_pc][switch_sid], switch_sid);
+  if (modes_cleared[switch_pc][switch_sid] == '0)
+    tb_fail(
+        $sformatf(
+        "the REFab of PC%0d found the round of SID%0d no longer partly done", switch_pc, switch_sid
+        ));
+
+  // REFpb again, until every SID that the REFab cut short has a whole round
+  apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
+  found = 0;
+  for (int n = 0; n < 3 * refi_cycles && !found; n++) begin
+    run_and_watch_debt(1, phase_worst);
+    if (phase_worst > worst) worst = phase_worst;
+    modes_scan();
+    found = 1;
+    for (int sid = 0; sid < (1 << SID_BITS); sid++)
+    if (modes_cleared[switch_pc][sid] != '0 &&
+          modes_complete[switch_pc][sid] == modes_complete_at_refab[switch_pc][sid])
+      found = 0;
+  end
+  $display("tb_hbmc: cycle %0d: every round of PC%0d cut short by the REFab restarted and finished",
+           cycle, switch_pc);
+  if (!found)
+    tb_fail($sformatf(
+            "PC%0d: a SID cut short by the REFab finished no whole round in %0d cycles",
+            switch_pc,
+            3 * refi_cycles
+            ));
   apb.write(REG_REFRESH, refresh_value(0, 4, 0, 0, 0));
-  run_and_watch_debt(3 * refi_cycles, worst);
+  run_and_watch_debt(refi_cycles, phase_worst);
+  if (phase_worst > worst) worst = phase_worst;
+
   foreach (masters[p]) masters[p].ar_q.delete();
   foreach (masters[p]) masters[p].aw_q.delete();
   foreach (masters[p]) masters[p].w_q.delete();
   wait_idle(50_000);
+  modes_scan();
   err_count(EVT_REFRESH_ALARM, alarms);
-  $display("tb_hbmc: largest refresh debt %0d, REFRESH_ALARM count %0d, REFab inside a round %0d",
-           worst, alarms, refab_interrupted_round(0));
+  $display(
+      "tb_hbmc: largest refresh debt %0d, REFRESH_ALARM count %0d, REFab inside a round %0d on PC0 and %0d on PC1, %0d banks repeated in a round",
+      worst, alarms, modes_refab_inside[0], modes_refab_inside[1], modes_repeats);
   if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+  if (modes_repeats != 0)
+    tb_fail($sformatf("%0d REFpb repeated a bank within its round", modes_repeats));
   if (decoders[0].count(DEC_REFPB, -1, 0, ALL_TIME) == 0) tb_fail("no REFpb in REFpb mode");
 endtask
 
