@@ -104,6 +104,9 @@ package hbm3_refresh_pkg;
       frozen = 1'b0;
     endfunction
 
+    // The window ages through self-refresh stays too. The specification does
+    // not say, and the HBM3 operations chapter (section 6.3.2.5) counts the
+    // REFRESH commands within any tREFI of time.
     function void pay(int pc, int sid, longint now);
       debt[pc][sid]--;
       while (payments[pc][sid].size() > 0 && payments[pc][sid][0] <= now - refi_halves)
