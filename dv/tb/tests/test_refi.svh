@@ -1,24 +1,16 @@
 // tREFI cut and restored under traffic, checked by the channel models and
 // the command log
 
-// What a legal change is. The specification keeps the postponement limit
-// for any tREFI above the time a fallback REFab needs (about 450 CK with the
-// standard set), and counts a committed change from the last charge, so a
-// cut charges at once every new tREFI that the count already holds. It says
-// nothing more about which changes are allowed. We therefore take the limit
-// of 8 postponed REFab at any time from the HBM3 operations chapter, section
-// 6.3.2.5, and allow a cut only when the charges it can make at once, added
-// to the urgency level and one charge that arrives before the urgent refresh
-// is granted, stay within 8.
-localparam int REFI_FALLBACK_CK = 450;
+// A legal change. The specification keeps the postponement and window
+// limits for every tREFI of at least the REFab latency (457 CK with the
+// standard set) and across any change between such values, because a commit
+// charges at most once.
+localparam int REFI_LATENCY_CK = 457;
 localparam int REFI_MAX_POSTPONED = 8;
 localparam int REFI_MAX_PER_WINDOW = 9;
 
-function automatic bit refi_change_legal(int from_ck, int to_ck, int urgent);
-  int at_once;
-  if (to_ck <= REFI_FALLBACK_CK || from_ck <= REFI_FALLBACK_CK) return 0;
-  at_once = (to_ck < from_ck) ? (from_ck - 1) / to_ck : 0;
-  return urgent + 1 + at_once <= REFI_MAX_POSTPONED;
+function automatic bit refi_change_legal(int from_ck, int to_ck);
+  return from_ck >= REFI_LATENCY_CK && to_ck >= REFI_LATENCY_CK;
 endfunction
 
 // tREFI in force from each half on, as the channel models take it
@@ -101,13 +93,33 @@ function automatic longint refi_halves_at(longint half);
   return halves;
 endfunction
 
+// True while a payment made at paid_half is still in the rolling window at
+// half now. The specification has it leave once it is one tREFI old, with
+// the tREFI in force at each moment, and a later rise does not bring it back,
+// so it must have stayed younger than tREFI up to the last half of every
+// span of one tREFI.
+function automatic bit refi_in_window(longint paid_half, longint now);
+  longint span_start;
+  longint span_end;
+  longint halves;
+  span_start = paid_half;
+  halves = refi_halves_at(paid_half);
+  foreach (refi_from_half[k]) begin
+    if (refi_from_half[k] <= span_start) continue;
+    if (refi_from_half[k] > now) break;
+    span_end = refi_from_half[k] - 1;
+    if (span_end - paid_half >= halves) return 0;
+    span_start = refi_from_half[k];
+    halves = 2 * longint'(refi_value_ck[k]);
+  end
+  return now - paid_half < halves;
+endfunction
+
 // Payments per SID from the command log, each REFab paying every SID of its
-// PC and each completed REFpb round its own SID. The HBM3 operations chapter
-// (section 6.3.2.5) allows at most 9 REFRESH in any tREFI. Across a change we
-// take the tREFI in force at each payment and count the payments before it
-// within that span. The channel model's ledger cannot do this after a longer
-// tREFI, because it keeps only the payments within the tREFI in force when
-// they were made.
+// PC and each completed REFpb round its own SID. At most 9 may be in the
+// rolling window at any payment. The testbench knows a commit only from the
+// UPDATE_BUSY read that finds it done, a few cycles late, so across a rise
+// we may keep a payment slightly longer than the specification does.
 function automatic int refi_window_excess(output int most);
   int excess;
   excess = 0;
@@ -142,15 +154,13 @@ function automatic int refi_window_excess(output int most);
       for (int sid = 0; sid < (1 << SID_BITS); sid++)
         foreach (paid[pc][sid][i]) begin
           int count;
-          longint span;
-          span  = refi_halves_at(paid[pc][sid][i]);
           count = 0;
-          for (int j = i; j >= 0 && paid[pc][sid][j] > paid[pc][sid][i] - span; j--) count++;
+          for (int j = i; j >= 0; j--) if (refi_in_window(paid[pc][sid][j], paid[pc][sid][i])) count++;
           if (count > most) most = count;
           if (count > REFI_MAX_PER_WINDOW) begin
             if (excess == 0)
-              $display("tb_hbmc: channel %0d PC%0d SID%0d: payment %0d of a tREFI of %0d CK at T%0d",
-                       c, pc, sid, count, span / 2, paid[pc][sid][i] / 2);
+              $display("tb_hbmc: channel %0d PC%0d SID%0d: payment %0d in the window at T%0d",
+                       c, pc, sid, count, paid[pc][sid][i] / 2);
             excess++;
           end
         end
@@ -233,10 +243,8 @@ task automatic test_refi_change();
   void'($value$plusargs("SHORT=%d", short_ck));
   urgent = per_bank ? 1 : 4;
   void'($value$plusargs("URGENT=%d", urgent));
-  if (!refi_change_legal(long_ck, short_ck, urgent) ||
-      !refi_change_legal(short_ck, long_ck, urgent))
-    $fatal(1, "tREFI %0d to %0d CK at URGENT %0d is not a legal change", long_ck, short_ck,
-           urgent);
+  if (!refi_change_legal(long_ck, short_ck))
+    $fatal(1, "tREFI %0d to %0d CK is not a legal change", long_ck, short_ck);
 
   reset_dut();
   refi_from_half.delete();
