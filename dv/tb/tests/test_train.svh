@@ -1643,13 +1643,17 @@ task automatic test_train_zero_steps();
   deskew_round(all_ports_mask(), grid, eyes, 256, 8, 1, "deskew STEP and COARSE 0");
 endtask
 
-// Write and read DPAR on: the sweep's bad codes make the device drive DERR,
-// which is not logged while a window of the port is open
+// Write and read DPAR on. An off-eye read comes back with all 39 pins under
+// DPAR inverted, so its parity fails, and no read event of a training read
+// may be logged. An off-eye write is received low with even parity, so the
+// device raises no DERR here and the DERR check is only a guard.
 task automatic test_train_deskew_dpar();
   group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
   deskew_sweep_t sweep;
   int events_before[EVT_CLASSES];
   int events_after[EVT_CLASSES];
+  int odd_read_uis;
+  bit counting;
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
@@ -1658,15 +1662,35 @@ task automatic test_train_deskew_dpar();
   same_eyes(eyes, make_eye(10, 30, 24, 50));
   sweep = '{low: 0, high: 63, step: 1, coarse: 16};
   for (int k = 0; k < EVT_CLASSES; k++) err_count(k, events_before[k]);
+
+  // Read UIs with odd parity on the pins, all from training reads
+  odd_read_uis = 0;
+  counting = 1;
+  fork
+    while (counting) begin
+      @(posedge clk);
+      foreach (phy_rd[p])
+      for (int slot = 0; slot < UI_PER_CYCLE; slot++)
+      if (counting && phy_rd[p].valid[slot] &&
+          ^{phy_rd[p].dq[slot], phy_rd[p].dbi[slot], phy_rd[p].ecc[slot], phy_rd[p].dpar[slot]})
+        odd_read_uis++;
+    end
+  join_none
   deskew_round(all_ports_mask(), sweep, eyes, 256, 16, 1, "DPAR on");
+  counting = 0;
   for (int k = 0; k < EVT_CLASSES; k++) err_count(k, events_after[k]);
+  $display("tb_hbmc: DPAR on: %0d read UIs with a DPAR error on the pins during the sweep",
+           odd_read_uis);
   $display("tb_hbmc: DPAR on: events during the sweep: DERR %0d, DPAR %0d, DBI %0d, ECC_CORR %0d, ECC_UNCORR %0d",
            events_after[EVT_DERR] - events_before[EVT_DERR], events_after[EVT_DPAR] - events_before[EVT_DPAR],
            events_after[EVT_DBI] - events_before[EVT_DBI], events_after[EVT_ECC_CORR] - events_before[EVT_ECC_CORR],
            events_after[EVT_ECC_UNCORR] - events_before[EVT_ECC_UNCORR]);
-  if (events_after[EVT_DERR] != events_before[EVT_DERR])
-    tb_fail($sformatf("DPAR on: %0d DERR events logged during deskew windows",
-                      events_after[EVT_DERR] - events_before[EVT_DERR]));
+  if (odd_read_uis == 0) tb_fail("DPAR on: no training read came back with a DPAR error");
+  foreach (events_after[k])
+    if (k inside {EVT_DERR, EVT_DPAR, EVT_DBI, EVT_ECC_CORR, EVT_ECC_UNCORR} &&
+        events_after[k] != events_before[k])
+      tb_fail($sformatf("DPAR on: %0d events of class %0d logged during deskew windows",
+                        events_after[k] - events_before[k], k));
 
   // Host traffic is clean again with the trained codes
   for (int k = 0; k < EVT_CLASSES; k++) err_count(k, events_before[k]);
