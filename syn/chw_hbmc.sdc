@@ -22,6 +22,73 @@ set_output_delay -clock clk -min 50 $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 $data_outputs
 
+# Command path crossings
+#
+# The candidates and grants of the slot packer cross units within one cycle
+# (specification, Combinational crossings), so these ports take that table's
+# budgets instead of the common ones. Only the maximum delays change, since
+# the table gives no minimum. Each name is matched on the slot packer's side
+# of the crossing alone (candidates as inputs, grants and busy flags as
+# outputs), so the sources' own ports keep the common budgets.
+proc crossing_ports {ports pattern} {
+  set found {}
+  foreach port $ports {
+    if {[string match $pattern [get_full_name $port]]} {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
+# Candidates leave their sources from registers, which the driving cell
+# stands for. The held queue row candidate and the maintenance row candidate
+# pass one select of the channel glue on the way.
+set register_inputs {}
+foreach pattern {txq_pack_col_cand* refresh_pack_cand* refresh_pack_urgent*
+  recfg_pack_row_cand* recfg_pack_mrs_cand* train_pack_col_cand* pwr_pack_cand*
+  pwr_pack_exit*} {
+  set register_inputs [concat $register_inputs [crossing_ports $data_inputs $pattern]]
+}
+set glue_inputs {}
+foreach pattern {txq_pack_row_cand* train_pack_row_cand*} {
+  set glue_inputs [concat $glue_inputs [crossing_ports $data_inputs $pattern]]
+}
+if {[llength $register_inputs] > 0} {
+  set_input_delay -clock clk -max 0 $register_inputs
+  set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -from_pin CLK -pin QN $register_inputs
+}
+if {[llength $glue_inputs] > 0} {
+  set_input_delay -clock clk -max 80 $glue_inputs
+  set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -from_pin CLK -pin QN $glue_inputs
+}
+
+# Grants must be valid at the port by 1300 ps after the clock edge, and the
+# maintenance row grant by 1220 ps, because its split between training and
+# power in the channel glue takes 80 ps of the same time. The output delay
+# is what is left of the period after the clock uncertainty.
+set grant_outputs {}
+foreach pattern {pack_txq_col_grant* pack_txq_row_grant* pack_refresh_grant*
+  pack_recfg_row_grant* pack_recfg_mrs_grant* pack_train_col_grant* pack_pwr_grant*} {
+  set grant_outputs [concat $grant_outputs [crossing_ports $data_outputs $pattern]]
+}
+set split_outputs [crossing_ports $data_outputs pack_train_row_grant*]
+set busy_outputs {}
+foreach pattern {pack_chan_busy* pack_train_rfc_busy*} {
+  set busy_outputs [concat $busy_outputs [crossing_ports $data_outputs $pattern]]
+}
+if {[llength $grant_outputs] > 0} {
+  set_output_delay -clock clk -max [expr {$clock_period - 60 - 1300}] $grant_outputs
+}
+if {[llength $split_outputs] > 0} {
+  set_output_delay -clock clk -max [expr {$clock_period - 60 - 1220}] $split_outputs
+}
+
+# The busy flags are an OR of timer registers and an inverted mask bit, and
+# must be valid 200 ps after the edge
+if {[llength $busy_outputs] > 0} {
+  set_output_delay -clock clk -max [expr {$clock_period - 60 - 200}] $busy_outputs
+}
+
 # Reset
 #
 # At the top, rst_n only reaches the asynchronous clears of the reset
