@@ -883,7 +883,12 @@ PREpb to bank 0 (SID 0, BA 0) if it is open, ACT to bank 0 with MAP_TRAIN.ROW,
 WR to column 0 with pattern A, WR to column 1 with pattern B, RD of column 0 and
 RD of column 1, all at the earliest cycles the slot packer allows. The ACT waits
 while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. The window
-offers each command from its candidate registers. Both possible next
+offers each command from its candidate registers. Its row offer is registered
+with the block and hold of the cycle before, as the queue's row candidate is,
+so an ACT offered in the cycle that a block or hold rises can still be
+granted. An ACT granted in that cycle is the one the hold then waits for, and
+RAAMMT of bank 0 is only reached through an ACT to bank 0, which cannot repeat
+within tRC. Both possible next
 candidates, the one for a grant and the one without, are formed from
 registered state beforehand, and the grant only selects between them, so no
 decision follows the grant within the cycle. When the compare results of both

@@ -114,6 +114,7 @@ module chw_pwr
   pwr_step_e state_next;
   row_cand_t cand_q;
   row_cand_t cand_next;
+  logic exit_cand_q;
   row_cand_t [1:0] preab_q;
   row_cand_t [1:0] preab_next;
   logic [SETTLE_BITS-1:0] settle_q;
@@ -334,6 +335,7 @@ module chw_pwr
     if (!rst_n) begin
       state_q <= STEP_ACTIVE;
       cand_q <= '0;
+      exit_cand_q <= 1'b0;
       preab_q <= '0;
       settle_q <= '0;
       guard_q <= '0;
@@ -343,9 +345,10 @@ module chw_pwr
       sr_entry_q <= 1'b0;
     end else begin
       state_q <= state_next;
-      cand_q  <= cand_next;
+      cand_q <= cand_next;
+      exit_cand_q <= cand_next.valid && (cand_next.req.cmd inside {ROW_PDX, ROW_SRX});
       preab_q <= preab_next;
-      hold_q  <= (state_next != STEP_ACTIVE);
+      hold_q <= (state_next != STEP_ACTIVE);
       if (pde_grant) power_down_q <= 1'b1;
       else if (state_next == STEP_ACTIVE) power_down_q <= 1'b0;
       pd_entry_q <= pde_grant;
@@ -377,7 +380,7 @@ module chw_pwr
   assign pwr_pack_row_cand[0] = preab_q[0];
   assign pwr_pack_row_cand[1] = preab_q[1];
   assign pwr_pack_cand = cand_q;
-  assign pwr_pack_exit = cand_q.valid && (cand_q.req.cmd inside {ROW_PDX, ROW_SRX});
+  assign pwr_pack_exit = exit_cand_q;
   assign pwr_refresh_self_refresh = (state_q == STEP_SELF_REFRESH);
   // Power-down for refresh lasts through tXP, so that a catch-up REFab is
   // chosen only once the request that woke the channel shows in its queue

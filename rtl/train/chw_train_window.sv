@@ -108,6 +108,7 @@ module chw_train_window
   group_mask_t fail_q;
   logic aborted_q;
   row_cand_t row_cand_q;
+  row_cand_t row_offer_q;
   col_cand_t col_cand_q;
 
   // Grants of this cycle
@@ -273,15 +274,17 @@ module chw_train_window
       fail_q <= '0;
       aborted_q <= 1'b0;
       row_cand_q <= '0;
+      row_offer_q <= '0;
       col_cand_q <= '0;
       deadline_q <= 1'b0;
     end else begin
       state_q <= state_next;
       if (start) deadline_q <= reserve_q >= length_ck_q;
       else deadline_q <= (elapsed_q + ck_t'(CK_PER_CYCLE) + reserve_q) >= length_ck_q;
-      row_cand_q <= row_cand_next;
-      col_cand_q <= col_cand_next;
-      released_q <= (state_q != WIN_IDLE) && (state_next == WIN_IDLE);
+      row_cand_q  <= row_cand_next;
+      row_offer_q <= (row_cand_next.req.cmd == ROW_ACT && act_block) ? '0 : row_cand_next;
+      col_cand_q  <= col_cand_next;
+      released_q  <= (state_q != WIN_IDLE) && (state_next == WIN_IDLE);
 
       // Window start
       if (start) begin
@@ -334,10 +337,10 @@ module chw_train_window
   assign step_pass = ~fail_q;
 
   assign txq_hold = hold_q;
-  // An ACT waits while refresh blocks or holds bank 0 (RAAMMT or urgent work);
-  // the block is applied here as well, because it can rise after the
-  // candidate was registered
-  assign row_cand = (row_cand_q.req.cmd == ROW_ACT && act_block) ? '0 : row_cand_q;
+  // An ACT waits while refresh blocks or holds bank 0 (RAAMMT or urgent work).
+  // The offer is registered with the block of the cycle before, as the
+  // queue's row candidate is, so the slot packer reads a register.
+  assign row_cand = row_offer_q;
   assign col_cand = col_cand_q;
   assign codes_apply = apply_q;
   assign window_open = (state_q != WIN_IDLE);
