@@ -411,6 +411,13 @@ every half the leading PC can take, and the source priority and the leader's
 half select the result, so no priority encoder waits for another or for the
 priority.
 
+The channel mode is decoded from the reconfiguration lane's registers and
+reaches the slot packer late in the cycle. Steps 2 and 3 are therefore worked
+out once for each mode that lets a different set of sources take part
+(normal, quiesced, WDQS-to-CK training, and none), and the mode selects one of
+the four results just before the grants leave. The mode never waits for the
+arbitration, and the grants are the same as if it had gated the candidates.
+
 Masks
 ~~~~~
 
@@ -571,7 +578,7 @@ clock uncertainty, and are counted from the clock edge.
      - 80 ps (one select), taken from the slot packer's 1300 ps
    * - ``pack_chan_busy``, ``pack_train_rfc_busy``
      - ``chw_slot_pack`` to ``chw_recfg`` and ``chw_train``
-     - 200 ps (an OR of timer registers, an inverted mask bit)
+     - 200 ps (an OR of three busy registers, an inverted mask bit)
 
 Bank timing
 -----------

@@ -19,28 +19,29 @@ module chw_bank_timer
     localparam int SID_INDEX_BITS = (SID_BITS > 0) ? SID_BITS : 1,
     localparam int BANK_INDEX_BITS = BA_BITS + SID_BITS
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
+    input logic clk,
+    input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // The channel-wide values of the table are used by chw_chan_timer
-    input  timer_sets_t                                     table_sets,
-    input  timer_masks_t                                    table_masks,
+    input timer_sets_t table_sets,
+    input timer_masks_t table_masks,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [            1:0][            1:0] table_bg_sel,
-    input  row_req_t                                        pack_timer_row_query   [ROW_SOURCES],
-    output half_mask_t                                      timer_pack_row_legal   [ROW_SOURCES],
-    input  col_req_t                                        pack_timer_col_query   [COL_SOURCES],
-    output slot_mask_t                                      timer_pack_col_legal   [COL_SOURCES],
-    input  row_grant_t                                      pack_timer_row_grant,
-    input  logic         [ROW_SOURCES-1:0]                  pack_timer_row_take,
-    input  col_place_t   [            1:0]                  pack_timer_col_grant,
-    input  logic         [            1:0][COL_SOURCES-1:0] pack_timer_col_take,
-    output logic         [  MAX_BANKS-1:0]                  timer_pack_bank_open,
-    output logic                                            timer_pack_all_idle,
-    output half_mask_t                                      timer_pack_idle_ready,
-    output ready_mask_t                                     timer_pack_rfc_ready,
-    output logic                                            timer_pack_refresh_busy,
-    output timer_ready_t                                    timer_txq_ready
+    input logic [1:0][1:0] table_bg_sel,
+    input row_req_t pack_timer_row_query[ROW_SOURCES],
+    output half_mask_t timer_pack_row_legal[ROW_SOURCES],
+    input col_req_t pack_timer_col_query[COL_SOURCES],
+    output slot_mask_t timer_pack_col_legal[COL_SOURCES],
+    input row_grant_t pack_timer_row_grant,
+    input logic [ROW_SOURCES-1:0] pack_timer_row_take,
+    input col_place_t [1:0] pack_timer_col_grant,
+    input logic [1:0][COL_SOURCES-1:0] pack_timer_col_take,
+    output logic [MAX_BANKS-1:0] timer_pack_bank_open,
+    output logic timer_pack_all_idle,
+    output half_mask_t timer_pack_idle_ready,
+    output ready_mask_t timer_pack_rfc_ready,
+    output logic timer_pack_refresh_busy_next,
+    output logic timer_pack_rfc_busy,
+    output timer_ready_t timer_txq_ready
 );
 
   typedef logic [BANK_INDEX_BITS-1:0] local_bank_t;
@@ -57,6 +58,7 @@ module chw_bank_timer
   half_count_t [FAW_ACTS-1:0] faw_q;
   half_count_t rfc_q;
   half_count_t refpb_q;
+  logic rfc_busy_q;
   half_count_t round_q;
   half_count_t pc_rd_q;
   half_count_t pc_wr_q;
@@ -619,6 +621,7 @@ module chw_bank_timer
   logic round_complete;
   half_count_t rrd_next;
   half_count_t rfc_next;
+  half_count_t refpb_next;
   half_count_t round_next;
   half_count_t pc_rd_next;
   half_count_t pc_wr_next;
@@ -651,6 +654,7 @@ module chw_bank_timer
 
     rfc_next = row_ab_refresh ? table_sets.ref_rfcab[rise_index] : count_down(rfc_q);
     rfc_by = row_ab_refresh ? table_masks.ref_rfcab[rise_index] : decay_mask(rfc_q);
+    refpb_next = row_pb_refresh ? table_sets.ref_rfcpb[rise_index] : count_down(refpb_q);
     round_next = round_complete ? table_sets.ref_rfcpb[rise_index] : count_down(round_q);
     round_by = round_complete ? table_masks.ref_rfcpb[rise_index] : decay_mask(round_q);
 
@@ -694,6 +698,7 @@ module chw_bank_timer
       faw_q <= '0;
       rfc_q <= '0;
       refpb_q <= '0;
+      rfc_busy_q <= 1'b0;
       round_q <= '0;
       pc_rd_q <= '0;
       pc_wr_q <= '0;
@@ -707,7 +712,8 @@ module chw_bank_timer
         for (int i = 0; i < FAW_ACTS; i++) faw_q[i] <= count_down(faw_q[i]);
       end
       rfc_q <= rfc_next;
-      refpb_q <= row_pb_refresh ? table_sets.ref_rfcpb[rise_index] : count_down(refpb_q);
+      refpb_q <= refpb_next;
+      rfc_busy_q <= !rfc_by[0];
       round_q <= round_next;
       pc_rd_q <= pc_rd_next;
       pc_wr_q <= pc_wr_next;
@@ -747,6 +753,8 @@ module chw_bank_timer
   assign timer_pack_all_idle = !any_open;
   assign timer_pack_idle_ready = idle_ready;
   assign timer_pack_rfc_ready = pc_mask_q.rfc;
-  assign timer_pack_refresh_busy = (|rfc_q) || (|refpb_q);
+  assign timer_pack_refresh_busy_next = (|rfc_next) || (|refpb_next);
+  // A copy of the inverted mask bit of half 0, kept apart for the port
+  assign timer_pack_rfc_busy = rfc_busy_q;
 
 endmodule

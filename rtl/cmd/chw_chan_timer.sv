@@ -20,7 +20,7 @@ module chw_chan_timer
     output logic                    chan_pack_spill,
     output logic                    chan_pack_power_down,
     output logic                    chan_pack_self_refresh,
-    output logic                    chan_pack_busy
+    output logic                    chan_pack_busy_next
 );
 
   half_count_t rrefd_q;
@@ -163,6 +163,6 @@ module chw_chan_timer
   assign chan_pack_spill = spill_q;
   assign chan_pack_power_down = power_down_q;
   assign chan_pack_self_refresh = self_refresh_q;
-  assign chan_pack_busy = (|mod_q) || (|exit_q) || spill_q;
+  assign chan_pack_busy_next = (|mod_next) || (|exit_next) || spill_next;
 
 endmodule

@@ -75,7 +75,7 @@ module chw_slot_pack
   logic spill;
   logic power_down;
   logic self_refresh;
-  logic chan_busy;
+  logic chan_busy_next;
 
   chw_chan_timer u_chan_timer (
       .clk                   (clk),
@@ -92,21 +92,43 @@ module chw_slot_pack
       .chan_pack_spill       (spill),
       .chan_pack_power_down  (power_down),
       .chan_pack_self_refresh(self_refresh),
-      .chan_pack_busy        (chan_busy)
+      .chan_pack_busy_next   (chan_busy_next)
   );
 
-  // Mode masks
+  // Mode cases
+  // The mode comes late in the cycle, so the grants are worked out for each
+  // mode in parallel and the mode only selects among them.
+  localparam int MODE_CASES = 4;
+  localparam int CASE_NORMAL = 0;
+  localparam int CASE_QUIESCED = 1;
+  localparam int CASE_WDQS = 2;
+  localparam int CASE_NONE = 3;
+
   logic in_power;
-  logic traffic_mode;
-  logic maintenance_mode;
-  logic refresh_mode;
-  logic wdqs_mode;
+  logic [MODE_CASES-1:0] case_traffic;
+  logic [MODE_CASES-1:0] case_maintenance;
+  logic [MODE_CASES-1:0] case_wdqs;
+  logic [MODE_CASES-1:0] mode_case;
 
   assign in_power = power_down || self_refresh;
-  assign traffic_mode = (cfg_mode == MODE_NORMAL) && !in_power;
-  assign maintenance_mode = (cfg_mode inside {MODE_NORMAL, MODE_QUIESCED}) && !in_power;
-  assign wdqs_mode = (cfg_mode == MODE_WDQS_TRAIN) && !in_power;
-  assign refresh_mode = maintenance_mode || wdqs_mode;
+
+  always_comb begin
+    case_traffic = '0;
+    case_maintenance = '0;
+    case_wdqs = '0;
+    case_traffic[CASE_NORMAL] = !in_power;
+    case_maintenance[CASE_NORMAL] = !in_power;
+    case_maintenance[CASE_QUIESCED] = !in_power;
+    case_wdqs[CASE_WDQS] = !in_power;
+
+    mode_case = '0;
+    unique case (cfg_mode)
+      MODE_NORMAL: mode_case[CASE_NORMAL] = 1'b1;
+      MODE_QUIESCED: mode_case[CASE_QUIESCED] = 1'b1;
+      MODE_WDQS_TRAIN: mode_case[CASE_WDQS] = 1'b1;
+      default: mode_case[CASE_NONE] = 1'b1;
+    endcase
+  end
 
   // Column slot ownership
   // Cycle n carries CK 3n to 3n+2, so PC p owns slot c when n + c + p is even.
@@ -128,10 +150,10 @@ module chw_slot_pack
 
   // Candidates per PC
   row_req_t [1:0][ROW_SOURCES-1:0] row_req;
-  logic [1:0][ROW_SOURCES-1:0] row_valid;
+  logic [1:0][ROW_SOURCES-1:0] row_offer;
   col_req_t [1:0][COL_SOURCES-1:0] col_req;
-  logic [1:0][COL_SOURCES-1:0] col_valid;
-  logic [1:0] urgent;
+  logic [1:0][COL_SOURCES-1:0] col_offer;
+  logic [1:0] refresh_urgent;
 
   always_comb begin
     for (int pc = 0; pc < 2; pc++) begin
@@ -139,25 +161,18 @@ module chw_slot_pack
       row_req[pc][SRC_RECFG] = recfg_pack_row_cand[pc].req;
       row_req[pc][SRC_TRAIN] = train_pack_row_cand[pc].req;
       row_req[pc][SRC_TXQ] = txq_pack_row_cand[pc].req;
-      row_valid[pc][SRC_REFRESH] = refresh_pack_cand[pc].valid &&
-          (maintenance_mode || (wdqs_mode && is_refresh(refresh_pack_cand[pc].req.cmd)));
-      row_valid[pc][SRC_RECFG] = recfg_pack_row_cand[pc].valid && maintenance_mode;
-      row_valid[pc][SRC_TRAIN] = train_pack_row_cand[pc].valid && maintenance_mode;
-      row_valid[pc][SRC_TXQ] = txq_pack_row_cand[pc].valid && traffic_mode;
-      for (int src = 0; src < ROW_SOURCES; src++) begin
-        if (is_power(row_req[pc][src].cmd)) row_valid[pc][src] = 1'b0;
-      end
-      urgent[pc] = row_valid[pc][SRC_REFRESH] && refresh_pack_urgent[pc];
+      row_offer[pc][SRC_REFRESH] = refresh_pack_cand[pc].valid;
+      row_offer[pc][SRC_RECFG] = recfg_pack_row_cand[pc].valid;
+      row_offer[pc][SRC_TRAIN] = train_pack_row_cand[pc].valid;
+      row_offer[pc][SRC_TXQ] = txq_pack_row_cand[pc].valid;
+      refresh_urgent[pc] = refresh_pack_urgent[pc];
 
       col_req[pc][COL_TRAIN] = train_pack_col_cand[pc].req;
       col_req[pc][COL_TXQ0] = txq_pack_col_cand[pc][0].req;
       col_req[pc][COL_TXQ1] = txq_pack_col_cand[pc][1].req;
-      col_valid[pc][COL_TRAIN] = train_pack_col_cand[pc].valid && maintenance_mode;
-      col_valid[pc][COL_TXQ0] = txq_pack_col_cand[pc][0].valid && traffic_mode;
-      col_valid[pc][COL_TXQ1] = txq_pack_col_cand[pc][1].valid && traffic_mode;
-      for (int src = 0; src < COL_SOURCES; src++) begin
-        if (!(col_req[pc][src].cmd inside {COL_RD, COL_WR})) col_valid[pc][src] = 1'b0;
-      end
+      col_offer[pc][COL_TRAIN] = train_pack_col_cand[pc].valid;
+      col_offer[pc][COL_TXQ0] = txq_pack_col_cand[pc][0].valid;
+      col_offer[pc][COL_TXQ1] = txq_pack_col_cand[pc][1].valid;
     end
   end
 
@@ -172,7 +187,8 @@ module chw_slot_pack
   logic [1:0] all_idle;
   half_mask_t idle_ready[2];
   ready_mask_t rfc_ready[2];
-  logic [1:0] refresh_busy;
+  logic [1:0] refresh_busy_next;
+  logic [1:0] rfc_busy;
 
   always_comb begin
     for (int pc = 0; pc < 2; pc++) begin
@@ -185,205 +201,159 @@ module chw_slot_pack
     chw_bank_timer #(
         .SID_BITS(SID_BITS)
     ) u_bank_timer (
-        .clk                    (clk),
-        .rst_n                  (rst_n),
-        .table_sets             (table_sets),
-        .table_masks            (table_masks),
-        .table_bg_sel           (table_bg_sel),
-        .pack_timer_row_query   (row_query[pc]),
-        .timer_pack_row_legal   (timer_row_legal[pc]),
-        .pack_timer_col_query   (col_query[pc]),
-        .timer_pack_col_legal   (timer_col_legal[pc]),
-        .pack_timer_row_grant   (grant_row[pc]),
-        .pack_timer_row_take    (row_take[pc]),
-        .pack_timer_col_grant   (grant_col[pc]),
-        .pack_timer_col_take    (col_take[pc]),
-        .timer_pack_bank_open   (bank_open[pc]),
-        .timer_pack_all_idle    (all_idle[pc]),
-        .timer_pack_idle_ready  (idle_ready[pc]),
-        .timer_pack_rfc_ready   (rfc_ready[pc]),
-        .timer_pack_refresh_busy(refresh_busy[pc]),
-        .timer_txq_ready        (pack_txq_ready[pc])
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .table_sets                  (table_sets),
+        .table_masks                 (table_masks),
+        .table_bg_sel                (table_bg_sel),
+        .pack_timer_row_query        (row_query[pc]),
+        .timer_pack_row_legal        (timer_row_legal[pc]),
+        .pack_timer_col_query        (col_query[pc]),
+        .timer_pack_col_legal        (timer_col_legal[pc]),
+        .pack_timer_row_grant        (grant_row[pc]),
+        .pack_timer_row_take         (row_take[pc]),
+        .pack_timer_col_grant        (grant_col[pc]),
+        .pack_timer_col_take         (col_take[pc]),
+        .timer_pack_bank_open        (bank_open[pc]),
+        .timer_pack_all_idle         (all_idle[pc]),
+        .timer_pack_idle_ready       (idle_ready[pc]),
+        .timer_pack_rfc_ready        (rfc_ready[pc]),
+        .timer_pack_refresh_busy_next(refresh_busy_next[pc]),
+        .timer_pack_rfc_busy         (rfc_busy[pc]),
+        .timer_txq_ready             (pack_txq_ready[pc])
     );
   end
 
-  // Channel and same-PC column limits on row candidates
-  // A row command yields to any valid column candidate of its own PC that it
-  // could collide with. We test candidates, not column grants, so the row and
-  // column placements run side by side.
-  half_mask_t [1:0][ROW_SOURCES-1:0] row_legal;
-
-  always_comb begin
-    for (int pc = 0; pc < 2; pc++) begin
-      logic column_active;
-      column_active = |col_valid[pc];
-      for (int src = 0; src < ROW_SOURCES; src++) begin
-        row_cmd_e cmd;
-        bank_t bank;
-        half_mask_t allowed;
-        cmd  = row_req[pc][src].cmd;
-        bank = row_req[pc][src].bank;
-        for (int half = 0; half < HALVES_PER_CYCLE; half++) begin
-          allowed[half] = exit_ready[half] && mod_ready[half] && !(spill && half == 0);
-          if (cmd == ROW_ACT) allowed[half] &= rrefd_ready[half+2];
-          if (is_refresh(cmd)) begin
-            allowed[half] &= rrefd_ready[half];
-            // REF and RFM need a CNOP in their CK when the slot is this PC's
-            if (owned[pc][half/2] && column_active) allowed[half] = 1'b0;
-          end
-        end
-        // A PRE never shares a cycle with a column command to its bank
-        if (cmd == ROW_PREAB && column_active) allowed = '0;
-        if (cmd == ROW_PREPB) begin
-          for (int q = 0; q < COL_SOURCES; q++) begin
-            if (col_valid[pc][q] && col_req[pc][q].bank == bank) allowed = '0;
-          end
-        end
-        row_legal[pc][src] = row_valid[pc][src] ? (timer_row_legal[pc][src] & allowed) : '0;
-      end
-    end
-  end
-
-  // Source priority
-  // An urgent refresh holds back every other row source of its PC.
-  logic [1:0][ROW_SOURCES-1:0] row_select;
-  row_req_t [1:0] select_req;
-
-  always_comb begin
-    for (int pc = 0; pc < 2; pc++) begin
-      row_select[pc] = '0;
-      if (urgent[pc]) begin
-        row_select[pc][SRC_REFRESH] = 1'b1;
-      end else if (|row_legal[pc][SRC_RECFG]) begin
-        row_select[pc][SRC_RECFG] = 1'b1;
-      end else if (|row_legal[pc][SRC_TRAIN]) begin
-        row_select[pc][SRC_TRAIN] = 1'b1;
-      end else if (|row_legal[pc][SRC_REFRESH]) begin
-        row_select[pc][SRC_REFRESH] = 1'b1;
-      end else begin
-        row_select[pc][SRC_TXQ] = 1'b1;
-      end
-      select_req[pc] = '0;
-      for (int src = 0; src < ROW_SOURCES; src++) begin
-        if (row_select[pc][src]) begin
-          select_req[pc] = row_req[pc][src];
-        end
-      end
-    end
-  end
-
-  // Row placement
-  logic priority_q;
-  logic row_priority;
-  logic [1:0] place_row_grant;
-  half_t [1:0] place_row_half;
-
-  always_comb begin
-    row_priority = priority_q;
-    if (urgent[0] && !urgent[1]) row_priority = 1'b0;
-    if (urgent[1] && !urgent[0]) row_priority = 1'b1;
-  end
-
-  row_cmd_e [1:0][ROW_SOURCES-1:0] row_cmd;
-
-  always_comb begin
-    for (int pc = 0; pc < 2; pc++) begin
-      for (int src = 0; src < ROW_SOURCES; src++) row_cmd[pc][src] = row_req[pc][src].cmd;
-    end
-  end
-
-  chw_row_place u_row_place (
-      .pack_place_cmd     (row_cmd),
-      .pack_place_legal   (row_legal),
-      .pack_place_select  (row_select),
-      .pack_place_priority(row_priority),
-      .place_pack_grant   (place_row_grant),
-      .place_pack_half    (place_row_half)
-  );
-
-  // Column placement
-  logic [1:0][COL_SOURCES-1:0] place_col_grant;
-  col_place_t [1:0][1:0] place_col;
-  logic [1:0][1:0][1:0] place_col_source;
-
-  for (genvar pc = 0; pc < 2; pc++) begin : g_col
-    slot_mask_t col_legal[COL_SOURCES];
-    col_req_t   col_cand [COL_SOURCES];
-
-    always_comb begin
-      for (int q = 0; q < COL_SOURCES; q++) begin
-        col_cand[q] = col_req[pc][q];
-        for (int slot = 0; slot < CK_PER_CYCLE; slot++) begin
-          col_legal[q][slot] = timer_col_legal[pc][q][slot] && owned[pc][slot] &&
-              exit_ready[2*slot] && mod_ready[2*slot];
-        end
-      end
-    end
-
-    chw_col_place u_col_place (
-        .pack_place_cand  (col_cand),
-        .pack_place_valid (col_valid[pc]),
-        .pack_place_legal (col_legal),
-        .pack_place_fit   (table_pair_fit),
-        .pack_place_bg_sel(table_bg_sel),
-        .place_pack_grant (place_col_grant[pc]),
-        .place_pack_col   (place_col[pc]),
-        .place_pack_source(place_col_source[pc])
-    );
-  end
-
-  // MRS, with every bank of both PCs precharged
-  logic mrs_valid;
-  slot_mask_t mrs_legal;
-  logic mrs_take;
-  cslot_t mrs_slot;
-
-  assign mrs_valid = recfg_pack_mrs_cand.valid && (recfg_pack_mrs_cand.req.cmd == COL_MRS) &&
-      refresh_mode;
-
-  always_comb begin
-    for (int slot = 0; slot < CK_PER_CYCLE; slot++) begin
-      mrs_legal[slot] = (&all_idle) && idle_ready[0][2*slot] && idle_ready[1][2*slot] &&
-          rfc_ready[0][2*slot] && rfc_ready[1][2*slot] && mrd_ready[2*slot] &&
-          rdmrs_ready[2*slot] && exit_ready[2*slot] && !(spill && slot == 0);
-    end
-    mrs_slot = mrs_legal[0] ? 2'd0 : (mrs_legal[1] ? 2'd1 : 2'd2);
-  end
-
-  // Power commands
-  logic pwr_valid;
+  // Power command decode
   logic pwr_exit;
   logic pwr_entry;
-  half_mask_t pwr_legal;
-  half_t pwr_half;
-  logic pwr_take;
-  logic other_valid;
 
   assign pwr_exit = (pwr_pack_cand.req.cmd == ROW_PDX && power_down) ||
       (pwr_pack_cand.req.cmd == ROW_SRX && self_refresh);
-  assign pwr_entry = (pwr_pack_cand.req.cmd inside {ROW_PDE, ROW_SRE}) && maintenance_mode;
-  assign pwr_valid = pwr_pack_cand.valid && (cfg_mode != MODE_RESET) && (pwr_exit || pwr_entry);
-  assign other_valid = (|row_valid) || (|col_valid) || mrs_valid;
+  assign pwr_entry = pwr_pack_cand.req.cmd inside {ROW_PDE, ROW_SRE};
+
+  // MRS slot
+  logic   mrs_offer;
+  cslot_t mrs_slot;
+
+  assign mrs_offer = recfg_pack_mrs_cand.valid && (recfg_pack_mrs_cand.req.cmd == COL_MRS);
 
   always_comb begin
-    for (int half = 0; half < HALVES_PER_CYCLE; half++) begin
-      pwr_legal[half] = (half % 2 == 0) && exit_ready[half] && mod_ready[half] &&
-          !(spill && half == 0);
-      if (pwr_entry) begin
-        pwr_legal[half] &= (&all_idle) && idle_ready[0][half] && idle_ready[1][half] &&
-            rfc_ready[0][half] && rfc_ready[1][half];
-      end
+    // The last slot is taken when neither earlier one fits
+    logic [CK_PER_CYCLE-2:0] mrs_fit;
+    for (int slot = 0; slot < CK_PER_CYCLE - 1; slot++) begin
+      mrs_fit[slot] = (&all_idle) && idle_ready[0][2*slot] && idle_ready[1][2*slot] &&
+          rfc_ready[0][2*slot] && rfc_ready[1][2*slot] && mrd_ready[2*slot] &&
+          rdmrs_ready[2*slot] && exit_ready[2*slot] && !(spill && slot == 0);
     end
-    pwr_half = '0;
-    for (int half = HALVES_PER_CYCLE - 1; half >= 0; half--) begin
-      if (pwr_legal[half]) pwr_half = half_t'(half);
-    end
+    mrs_slot = mrs_fit[0] ? 2'd0 : (mrs_fit[1] ? 2'd1 : 2'd2);
   end
 
-  // An exit always goes first; an entry only when no other source has a candidate
-  assign pwr_take = table_valid && pwr_valid && (|pwr_legal) &&
-      ((pwr_exit || pwr_pack_exit) || !other_valid);
-  assign mrs_take = table_valid && mrs_valid && (|mrs_legal) && !pwr_take && !(|urgent);
+  // Arbitration per mode case
+  logic priority_q;
+  logic [MODE_CASES-1:0][1:0] case_row_grant;
+  logic [MODE_CASES-1:0][1:0][ROW_SOURCES-1:0] case_row_select;
+  row_req_t [MODE_CASES-1:0][1:0] case_select_req;
+  half_t [MODE_CASES-1:0][1:0] case_row_half;
+  logic [MODE_CASES-1:0] case_row_priority;
+  logic [MODE_CASES-1:0][1:0][COL_SOURCES-1:0] case_col_grant;
+  col_place_t [MODE_CASES-1:0][1:0][1:0] case_col;
+  logic [MODE_CASES-1:0][1:0][1:0][1:0] case_col_source;
+  logic [MODE_CASES-1:0] case_mrs_take;
+  logic [MODE_CASES-1:0] case_pwr_take;
+  half_t [MODE_CASES-1:0] case_pwr_half;
+
+  for (genvar mode_index = 0; mode_index < MODE_CASES; mode_index++) begin : g_case
+    chw_grant_arb u_arb (
+        .pack_arb_traffic       (case_traffic[mode_index]),
+        .pack_arb_maintenance   (case_maintenance[mode_index]),
+        .pack_arb_wdqs          (case_wdqs[mode_index]),
+        .pack_arb_table_valid   (table_valid),
+        .pack_arb_pair_fit      (table_pair_fit),
+        .pack_arb_bg_sel        (table_bg_sel),
+        .pack_arb_owned         (owned),
+        .pack_arb_priority      (priority_q),
+        .pack_arb_row_req       (row_req),
+        .pack_arb_row_offer     (row_offer),
+        .pack_arb_refresh_urgent(refresh_urgent),
+        .pack_arb_col_req       (col_req),
+        .pack_arb_col_offer     (col_offer),
+        .pack_arb_row_legal     (timer_row_legal),
+        .pack_arb_col_legal     (timer_col_legal),
+        .pack_arb_rrefd_ready   (rrefd_ready),
+        .pack_arb_mrd_ready     (mrd_ready),
+        .pack_arb_mod_ready     (mod_ready),
+        .pack_arb_rdmrs_ready   (rdmrs_ready),
+        .pack_arb_exit_ready    (exit_ready),
+        .pack_arb_spill         (spill),
+        .pack_arb_all_idle      (all_idle),
+        .pack_arb_idle_ready    (idle_ready),
+        .pack_arb_rfc_ready     (rfc_ready),
+        .pack_arb_mrs_offer     (mrs_offer),
+        .pack_arb_pwr_offer     (pwr_pack_cand.valid),
+        .pack_arb_pwr_exit      (pwr_exit),
+        .pack_arb_pwr_entry     (pwr_entry),
+        .pack_arb_pwr_exit_flag (pwr_pack_exit),
+        .arb_pack_row_grant     (case_row_grant[mode_index]),
+        .arb_pack_row_select    (case_row_select[mode_index]),
+        .arb_pack_select_req    (case_select_req[mode_index]),
+        .arb_pack_row_half      (case_row_half[mode_index]),
+        .arb_pack_row_priority  (case_row_priority[mode_index]),
+        .arb_pack_col_grant     (case_col_grant[mode_index]),
+        .arb_pack_col           (case_col[mode_index]),
+        .arb_pack_col_source    (case_col_source[mode_index]),
+        .arb_pack_mrs_take      (case_mrs_take[mode_index]),
+        .arb_pack_pwr_take      (case_pwr_take[mode_index]),
+        .arb_pack_pwr_half      (case_pwr_half[mode_index])
+    );
+  end
+
+  // Selection by mode
+  // In reset no power command goes either, which only the last case needs.
+  logic [1:0] place_row_grant;
+  logic [1:0][ROW_SOURCES-1:0] row_select;
+  row_req_t [1:0] select_req;
+  half_t [1:0] place_row_half;
+  logic row_priority;
+  logic [1:0][COL_SOURCES-1:0] place_col_grant;
+  col_place_t [1:0][1:0] place_col;
+  logic [1:0][1:0][1:0] place_col_source;
+  logic mrs_take;
+  logic pwr_take;
+  half_t pwr_half;
+  logic mode_reset;
+
+  assign mode_reset = (cfg_mode == MODE_RESET);
+
+  always_comb begin
+    place_row_grant = '0;
+    row_select = '0;
+    select_req = '0;
+    place_row_half = '0;
+    row_priority = 1'b0;
+    place_col_grant = '0;
+    place_col = '0;
+    place_col_source = '0;
+    mrs_take = 1'b0;
+    pwr_take = 1'b0;
+    pwr_half = '0;
+    for (int mode_index = 0; mode_index < MODE_CASES; mode_index++) begin
+      if (mode_case[mode_index]) begin
+        place_row_grant |= case_row_grant[mode_index];
+        row_select |= case_row_select[mode_index];
+        select_req |= case_select_req[mode_index];
+        place_row_half |= case_row_half[mode_index];
+        row_priority |= case_row_priority[mode_index];
+        place_col_grant |= case_col_grant[mode_index];
+        place_col |= case_col[mode_index];
+        place_col_source |= case_col_source[mode_index];
+        mrs_take |= case_mrs_take[mode_index];
+        pwr_half |= case_pwr_half[mode_index];
+        if (mode_index == CASE_NONE) pwr_take |= case_pwr_take[mode_index] && !mode_reset;
+        else pwr_take |= case_pwr_take[mode_index];
+      end
+    end
+  end
 
   // Grants of this cycle
   logic exclusive;
@@ -478,12 +448,20 @@ module chw_slot_pack
     end
   end
 
-  assign pack_chan_busy = chan_busy || (|refresh_busy);
+  // Busy flags
+  // Each leaves from a register of its own, because the receivers take them
+  // early in the cycle. A REF or RFM still within tRFC marks the start of a
+  // deskew window busy.
+  logic busy_q;
 
-  // tRFC of an all-bank REF or RFM still running, for the start of a deskew
-  // window. A mask bit set at half 0 is set at every later half.
-  assign pack_train_rfc_busy[0] = !rfc_ready[0][0];
-  assign pack_train_rfc_busy[1] = !rfc_ready[1][0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_q <= 1'b0;
+    else busy_q <= chan_busy_next || (|refresh_busy_next);
+  end
+
+  assign pack_chan_busy = busy_q;
+  assign pack_train_rfc_busy[0] = rfc_busy[0];
+  assign pack_train_rfc_busy[1] = rfc_busy[1];
 
   // Encode
   chw_cmd_encode u_encode (

@@ -22,6 +22,7 @@ files.f
 ../../../rtl/cmd/chw_cmd_timer_table.sv
 ../../../rtl/cmd/chw_bank_timer.sv
 ../../../rtl/cmd/chw_row_place.sv
+../../../rtl/cmd/chw_grant_arb.sv
 ../../../rtl/cmd/chw_col_place.sv
 ../../../rtl/cmd/chw_chan_timer.sv
 ../../../rtl/cmd/chw_cmd_encode.sv
