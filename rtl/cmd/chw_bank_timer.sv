@@ -19,29 +19,29 @@ module chw_bank_timer
     localparam int SID_INDEX_BITS = (SID_BITS > 0) ? SID_BITS : 1,
     localparam int BANK_INDEX_BITS = BA_BITS + SID_BITS
 ) (
-    input logic clk,
-    input logic rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // The channel-wide values of the table are used by chw_chan_timer
-    input timer_sets_t table_sets,
-    input timer_masks_t table_masks,
+    input  timer_sets_t                                     table_sets,
+    input  timer_masks_t                                    table_masks,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [1:0][1:0] table_bg_sel,
-    input row_req_t pack_timer_row_query[ROW_SOURCES],
-    output half_mask_t timer_pack_row_legal[ROW_SOURCES],
-    input col_req_t pack_timer_col_query[COL_SOURCES],
-    output slot_mask_t timer_pack_col_legal[COL_SOURCES],
-    input row_grant_t pack_timer_row_grant,
-    input logic [ROW_SOURCES-1:0] pack_timer_row_take,
-    input col_place_t [1:0] pack_timer_col_grant,
-    input logic [1:0][COL_SOURCES-1:0] pack_timer_col_take,
-    output logic [MAX_BANKS-1:0] timer_pack_bank_open,
-    output logic timer_pack_all_idle,
-    output half_mask_t timer_pack_idle_ready,
-    output ready_mask_t timer_pack_rfc_ready,
-    output logic timer_pack_refresh_busy_next,
-    output logic timer_pack_rfc_busy,
-    output timer_ready_t timer_txq_ready
+    input  logic         [            1:0][            1:0] table_bg_sel,
+    input  row_req_t                                        pack_timer_row_query [ROW_SOURCES],
+    output half_mask_t                                      timer_pack_row_legal [ROW_SOURCES],
+    input  col_req_t                                        pack_timer_col_query [COL_SOURCES],
+    output slot_mask_t                                      timer_pack_col_legal [COL_SOURCES],
+    input  row_grant_t                                      pack_timer_row_grant,
+    input  logic         [ROW_SOURCES-1:0]                  pack_timer_row_take,
+    input  col_place_t   [            1:0]                  pack_timer_col_grant,
+    input  logic         [            1:0][COL_SOURCES-1:0] pack_timer_col_take,
+    output logic         [  MAX_BANKS-1:0]                  timer_pack_bank_open,
+    output logic                                            timer_pack_all_idle,
+    output half_mask_t                                      timer_pack_idle_ready,
+    output ready_mask_t                                     timer_pack_rfc_ready,
+    output logic                                            timer_pack_busy_next,
+    output logic                                            timer_pack_rfc_busy,
+    output timer_ready_t                                    timer_txq_ready
 );
 
   typedef logic [BANK_INDEX_BITS-1:0] local_bank_t;
@@ -750,11 +750,11 @@ module chw_bank_timer
     timer_pack_bank_open[NUM_BANKS-1:0] = open_q;
   end
 
-  assign timer_pack_all_idle = !any_open;
+  assign timer_pack_all_idle   = !any_open;
   assign timer_pack_idle_ready = idle_ready;
-  assign timer_pack_rfc_ready = pc_mask_q.rfc;
-  assign timer_pack_refresh_busy_next = (|rfc_next) || (|refpb_next);
+  assign timer_pack_rfc_ready  = pc_mask_q.rfc;
+  assign timer_pack_busy_next  = (|rfc_next) || (|refpb_next);
   // A copy of the inverted mask bit of half 0, kept apart for the port
-  assign timer_pack_rfc_busy = rfc_busy_q;
+  assign timer_pack_rfc_busy   = rfc_busy_q;
 
 endmodule

@@ -201,26 +201,26 @@ module chw_slot_pack
     chw_bank_timer #(
         .SID_BITS(SID_BITS)
     ) u_bank_timer (
-        .clk                         (clk),
-        .rst_n                       (rst_n),
-        .table_sets                  (table_sets),
-        .table_masks                 (table_masks),
-        .table_bg_sel                (table_bg_sel),
-        .pack_timer_row_query        (row_query[pc]),
-        .timer_pack_row_legal        (timer_row_legal[pc]),
-        .pack_timer_col_query        (col_query[pc]),
-        .timer_pack_col_legal        (timer_col_legal[pc]),
-        .pack_timer_row_grant        (grant_row[pc]),
-        .pack_timer_row_take         (row_take[pc]),
-        .pack_timer_col_grant        (grant_col[pc]),
-        .pack_timer_col_take         (col_take[pc]),
-        .timer_pack_bank_open        (bank_open[pc]),
-        .timer_pack_all_idle         (all_idle[pc]),
-        .timer_pack_idle_ready       (idle_ready[pc]),
-        .timer_pack_rfc_ready        (rfc_ready[pc]),
-        .timer_pack_refresh_busy_next(refresh_busy_next[pc]),
-        .timer_pack_rfc_busy         (rfc_busy[pc]),
-        .timer_txq_ready             (pack_txq_ready[pc])
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .table_sets           (table_sets),
+        .table_masks          (table_masks),
+        .table_bg_sel         (table_bg_sel),
+        .pack_timer_row_query (row_query[pc]),
+        .timer_pack_row_legal (timer_row_legal[pc]),
+        .pack_timer_col_query (col_query[pc]),
+        .timer_pack_col_legal (timer_col_legal[pc]),
+        .pack_timer_row_grant (grant_row[pc]),
+        .pack_timer_row_take  (row_take[pc]),
+        .pack_timer_col_grant (grant_col[pc]),
+        .pack_timer_col_take  (col_take[pc]),
+        .timer_pack_bank_open (bank_open[pc]),
+        .timer_pack_all_idle  (all_idle[pc]),
+        .timer_pack_idle_ready(idle_ready[pc]),
+        .timer_pack_rfc_ready (rfc_ready[pc]),
+        .timer_pack_busy_next (refresh_busy_next[pc]),
+        .timer_pack_rfc_busy  (rfc_busy[pc]),
+        .timer_txq_ready      (pack_txq_ready[pc])
     );
   end
 
