@@ -578,7 +578,7 @@ clock uncertainty, and are counted from the clock edge.
      - 80 ps (one select), taken from the slot packer's 1300 ps
    * - ``pack_chan_busy``, ``pack_train_rfc_busy``
      - ``chw_slot_pack`` to ``chw_recfg`` and ``chw_train``
-     - 200 ps (an OR of three busy registers, an inverted mask bit)
+     - 200 ps (each flag leaves from a register of its own)
 
 Bank timing
 -----------

@@ -83,8 +83,8 @@ if {[llength $split_outputs] > 0} {
   set_output_delay -clock clk -max [expr {$clock_period - 60 - 1220}] $split_outputs
 }
 
-# The busy flags are an OR of timer registers and an inverted mask bit, and
-# must be valid 200 ps after the edge
+# The busy flags leave from registers and must be valid 200 ps after the
+# edge, which the constraints take at the clock port
 if {[llength $busy_outputs] > 0} {
   set_output_delay -clock clk -max [expr {$clock_period - 60 - 200}] $busy_outputs
 }
