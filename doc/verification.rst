@@ -295,6 +295,13 @@ without a time-out (its test ended with TEST FAILED after 11 minutes), proved
 rows 4, 15 and 28 equivalent and waived rows 8 and 26, so the step passed. Row 26 was not
 tried again with an invariant or a test, so its waiver stands as written.
 
+Rows 22 and 24 have since left the table. Both sat in ``chw_slot_pack``, and
+the grant stage, now worked out once per channel mode in ``chw_grant_arb``,
+no longer holds their lines. The table keeps 37 rows. After that change the
+nine rows of ``cmd`` and ``axi`` were run again with ``tools/run_mutants.sh``
+(``enabled.txt`` cut to those two units for the run): seven were killed, row
+43 was proved equivalent by eqy and row 8 is waived.
+
 Synthesis
 ---------
 
@@ -304,6 +311,38 @@ uncertainty, and 800 ps of each cycle spent outside the unit on every data
 port. A path from an input of a unit to one of its outputs is left 423 ps, so
 a unit's worst path often starts at a port that is a register in the whole
 design (``cfg_dp`` and ``cfg_map``, for example, come from ``chw_csr``).
+
+The crossing ports of ``chw_slot_pack`` are the exception. They take the
+budgets of the specification's table of combinational crossings, and only
+their maximum delays differ from the common ones:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay
+     - Reason
+   * - candidates and urgency of the queue's columns, refresh,
+       reconfiguration, training's columns and power, and the power exit flag
+     - input 0 ps, driven by a flip-flop
+     - register outputs of their sources
+   * - ``txq_pack_row_cand``, ``train_pack_row_cand``
+     - input 80 ps, driven by a flip-flop
+     - one select of the channel glue after the register
+   * - grants (``pack_*_grant``) other than the row grant of training
+     - output 723 ps, so valid by 1300 ps
+     - the source has the rest of the cycle to its registers
+   * - ``pack_train_row_grant``
+     - output 803 ps, so valid by 1220 ps
+     - the glue's split between training and power takes 80 ps of the 1300 ps
+   * - ``pack_chan_busy``, ``pack_train_rfc_busy``
+     - output 1823 ps, so valid by 200 ps
+     - register outputs that the receivers take early
+
+The output delays are the period less the uncertainty less the time by which
+the port must be valid. The port names are matched on the slot packer's side
+of each crossing only (candidates as inputs, grants as outputs), so the
+sources keep the common budgets on their own ports.
 
 The slack is the synthesis estimate of the layout (wires, clock tree and port
 buffers) for the default goal, which trades spare time for area, so a small
@@ -450,10 +489,43 @@ the same constraints, by their lines of ``make synth-units``.
 The small build's worst path before repair runs from the AXI read side's
 ``eng_row_q`` into ``ring_head_q`` (-290 ps), and the large build's from the
 read queue's entries through the age matrix into the queue's row candidate
-(-706 ps). ``chw_slot_pack`` alone cannot meet the clock under the unit
-constraints, because its grants are a combinational crossing (specification,
-Combinational crossings) that leaves only 423 ps between the 800 ps input and
-output budgets; with a register on every port it missed by 30 ps.
+(-706 ps). ``chw_slot_pack`` could not meet the clock under the common
+budgets, because its grants are a combinational crossing that leaves only
+423 ps between the 800 ps input and output budgets; with a register on every
+port it missed by 30 ps.
+
+``chw_slot_pack`` was then synthesized alone with the crossing budgets above,
+on the RTL of commit a46073f, in which the grant stage is worked out per
+channel mode and the busy flags leave from registers. The first row is the
+line of ``make synth-units``, and the second has the parameters of the layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameters
+     - Cells
+     - Slack by the layout estimate (ps)
+     - Latest paths
+     - Target
+   * - ``SID_BITS=2``
+     - 94,248
+     - -165
+     - ``pack_train_rfc_busy`` and ``pack_chan_busy`` from their registers
+       (-55 ps), a bank mask register to ``pack_train_row_grant`` through the
+       64-to-1 bank select (-41 ps); the -165 ps come from the tool's timing
+       of the whole unit, whose worst path runs from ``cfg_timing`` into the
+       timer table's mask registers
+     - ``make synth-units``
+   * - ``SID_BITS=0``
+     - 42,760
+     - -41
+     - ``pack_train_rfc_busy`` and ``pack_chan_busy`` from their registers;
+       the grants meet by 23 ps and more, the bank timer's state by 79 ps
+     - ``tools/synth.sh`` as ``make pnr-chw_slot_pack`` runs it
+
+Before this change the same run at ``SID_BITS=0`` missed by 169 ps, with the
+channel mode (``cfg_mode``, under the common 800 ps budget) reaching the grants
+and the bank state through the whole arbitration.
 
 Coverage
 --------
@@ -714,7 +786,8 @@ performance tests reads signals inside the RTL, so it is left out under
 Results
 ~~~~~~~
 
-These runs used the RTL of revision ``f03c1fc``. Slacks are the worst, in
+These runs used the RTL of revision ``f03c1fc``, except the rows of
+``chw_slot_pack`` and ``chw_axi_port``, which name their revision. Slacks are the worst, in
 picoseconds, and the total negative slack follows where there is any; all
 figures are from ``make pnr-UNIT``. The layout cell count includes the clock
 tree, taps, ties and the buffers of timing repair, most of them hold buffers.
@@ -788,22 +861,22 @@ buffer limit instead of stopping the flow.
      - 8.4
      - 0, 0
      - pass
-   * - ``chw_slot_pack``
-     - 28,285, 41,744
-     - 5,091, 58%
-     - -456.8 / -136,377.7
-     - 76.7
-     - -9.6 / -61.0
-     - 1.7
+   * - ``chw_slot_pack`` (a46073f)
+     - 42,760, 63,990
+     - 7,457, 59%
+     - -103.1 / -325.4
+     - 83.5
+     - 32.6
+     - 8.4
      - 0, 0
      - pass
-   * - ``chw_axi_port``
-     - 60,460, 140,434
-     - 17,747, 70%
-     - -41.1 / -180.5
-     - 27.5
-     - 194.9
-     - 2.7
+   * - ``chw_axi_port`` (a46073f)
+     - 61,306, 134,810
+     - 17,456, 68%
+     - 53.8
+     - 57.9
+     - 247.8
+     - -2.1 / -2.1
      - 0, 0
      - pass
    * - ``chw_rdp``
@@ -816,23 +889,38 @@ buffer limit instead of stopping the flow.
      - 0, 0
      - pass
 
-``chw_slot_pack`` misses setup at both corners after two layouts, the first
-synthesized for the balanced goal (-462.8 ps at WC, -17.2 ps at BC) and the
-second for speed (``SYNTH_GOAL=speed``), whose figures are in the table. The
-worst paths run from the candidate inputs (``train_pack_row_cand``, for
-example) through the arbitration to the grant outputs (``pack_*_row_grant``)
-in the same cycle. With 800 ps of the constraints' budget before the unit and
-800 ps after it, such a path keeps 423 ps for its own logic and takes about
-880 ps. The next paths end at the bank state of ``chw_bank_timer``
-(``bank_q``) and miss by about 270 ps at WC. Both must be fixed in the RTL.
+``chw_slot_pack`` was laid out again on the RTL of commit a46073f, with the
+crossing budgets of the constraints (see Synthesis) and the grant stage worked
+out per channel mode. Every grant path and every path into the bank timer now
+meets at both corners. On the older RTL, under the common budgets, the grants
+had missed by 456.8 ps at WC and the bank state (``bank_q``) by about 270 ps.
+What is left are the three busy flags (``pack_chan_busy`` and both
+``pack_train_rfc_busy``), which make up the whole negative slack at WC. Each
+leaves from a flip-flop (synthesis merged the training flags' copies with the
+mask bits they equal), but the routed clock tree reaches the flip-flop of
+``pack_chan_busy`` 168 ps after the clock source, and its clock-to-output
+delay, an inverter and the port buffer add 135 ps, so the flag is at the port
+at 303 ps against the 200 ps of the specification's table. The table counts its budgets
+from the clock edge, and the constraints take that edge at the clock port, as
+for every other budget. The units that read the flags sit on the same clock
+tree, so if the edge is meant at the registers the flags meet the budget by
+about 65 ps. This was one layout, not two, because no change to the RTL can
+move a register output earlier, and the reading of the table is left to the
+specification.
 
-``chw_axi_port`` misses setup at WC by 41.1 ps after its first layout, on five
-outputs toward the queue (``axi_txq_rd_line[7:4]`` and ``axi_txq_rd_valid``).
-The worst of them starts at the address map input (``cfg_map``) and runs
-through the XOR bank hash to the output in the same cycle, so it, too, has
-423 ps between the two port budgets. A second layout, synthesized for speed,
-missed by 56.7 ps (-241.1 ps in total), so the table keeps the first. Both
-routed netlists are proved equal to the RTL.
+``chw_axi_port`` had missed setup at WC by 41.1 ps on the RTL of f03c1fc,
+from the address map input (``cfg_map``) through the XOR bank hash to
+``axi_txq_rd_line`` and ``axi_txq_rd_valid`` in the same cycle. The port now
+registers its map (a map write applies from the second cycle after the APB
+access, as the register description says), and its layout on the RTL of
+a46073f meets setup at both corners, by 53.8 ps at WC. It misses hold at BC
+by 2.1 ps on one path, from ``u_wr.u_beat_queue.out_data_q[18]`` to
+``u_wr.resp_strb_q[17]``, because the second hold repair stopped at its
+buffer limit (14,681 buffers). The registered map adds a path from every
+bit of ``cfg_map`` straight into a register, and each needs hold buffers of
+its own under the constraints' 60 ps of uncertainty (-387 ps before repair). The layout took about 90 minutes on two
+threads of a heavily loaded machine, so no second attempt with a higher
+buffer limit was made.
 
 The gate-level tests of ``make gatelevel`` pass on the small build's
 netlist: ``random`` (12,202 cycles, 442,564 bytes compared, no channel model

@@ -125,15 +125,15 @@ figure in their log under `build/test/`.
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 22 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
 | read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (775 cycles large, 348 small, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 183 (small) | `make test TESTS=sched_starve_refpb` |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Both measured on this revision before the reconfiguration commit wait and the REFpb fallback were merged | `make synth` |
-| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 10 ps, `chw_slot_pack` misses by 603 ps with the 800 ps port budgets of the unit run | `make synth-units` |
+| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 10 ps, `chw_slot_pack` misses by 165 ps with the specification's crossing budgets on its crossing ports, and by 41 ps at the small build's parameters, there on its busy flags only | `make synth-units` |
 | power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 93% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 29 cycles from power-down, 153 to 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
-| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | on the RTL before this revision's timing work: met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps; `chw_slot_pack` missed setup by 456.8 ps at WC and 9.6 ps at BC, `chw_axi_port` by 41.1 ps at WC; `chw_txq` not laid out | `make pnr-UNIT` |
+| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | on the RTL before this revision's timing work: met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps. On this revision: `chw_slot_pack` misses setup at WC by 103.1 ps on its three busy flags only (every grant path meets), `chw_axi_port` meets setup (53.8 ps at WC) and misses hold at BC by 2.1 ps on one path; `chw_txq` not laid out | `make pnr-UNIT` |
 | routed netlists against the RTL | proved equal | the 9 routed units above proved | `make pnr-UNIT` |
 | gate level, small build (448,549 cells) | one top-level test passes; reset from x leaves every control output known | `random` and the reset-from-x test pass, on the RTL before this revision's timing work | `make gatelevel` |
 | ordering and grant-stage models | no error | 11,553, 170 and 146 states, no error | `make model` |
-| proofs at small sizes | refresh and slot-packing invariants | 15 tasks pass: 6 unbounded proofs by PDR, 9 bounded at depths 8 to 60 cycles (`dv/formal/*/README.rst`) | `make formal` |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 39 rows: 33 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26). Row 46 survived the test it was drawn with and is killed by `refresh_raa`, run alone after the CI run | `make mutants` |
+| proofs at small sizes | refresh and slot-packing invariants | 15 tasks pass: 6 unbounded proofs by PDR, 9 bounded at depths 8 to 60 cycles (`dv/formal/*/README.rst`). On this revision only the two slot-packing tasks were run again, by SymbiYosys alone rather than through the make target, and both pass (depths 8 and 10) | `make formal` |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 37 rows, after rows 22 and 24 left the table because the grant stage's rewrite moved their lines into another module. Last full run, with 39 rows: 33 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26); row 46 survived the test it was drawn with and is killed by `refresh_raa`, run alone after the CI run. The 9 rows of `cmd` and `axi` were run again on this revision: 7 killed, row 43 proved equivalent, row 8 waived | `make mutants` |
 | line and branch coverage of `rtl/` | at least 90% each | not measured on this revision (see the known issues) | `make coverage` |
 | test plan's cover points | each hit at least once | counted by the testbench, not summed over the lists on this revision | `make coverage` |
 
@@ -151,16 +151,28 @@ a test or a review.
   scheduling registers (-234 ps by the layout estimate), and the APB address
   into the register block's setup word and error counters (-59 ps). The small
   build meets the clock by 1 ps by the same estimate, with -290 ps before
-  repair on the AXI read side's ring head. `chw_slot_pack` alone misses by
-  603 ps under the 800 ps port budgets of a unit run, because its grants are
-  a combinational crossing that the unit run cannot time as the whole design
-  does; in a register wrapper it misses by 30 ps. Neither build has been
-  synthesized after the reconfiguration commit wait and the REFpb fallback
-  were merged.
+  repair on the AXI read side's ring head. `chw_slot_pack` alone, with the
+  specification's crossing budgets on its candidate and grant ports, misses
+  by 165 ps at the large build's parameters (`cfg_timing` into the timer
+  table, the busy flags, and the 64-to-1 bank select into the training row
+  grant) and by 41 ps at the small build's (the busy flags only). Neither
+  build has been synthesized after the reconfiguration commit wait and the
+  REFpb fallback were merged.
+- The layout of `chw_slot_pack` misses setup at WC by 103.1 ps on its three
+  busy flags (`pack_chan_busy`, `pack_train_rfc_busy`) alone. Each leaves
+  from a register, but the clock tree reaches it 168 ps after the clock port,
+  so it cannot be at the port by the 200 ps of the specification's table of
+  combinational crossings as the constraints count it, from the clock port.
+  Counted from the clock at the registers, which the reading units share, it
+  meets by about 65 ps. The table does not say which edge it means.
 - Layout runs only unit by unit on the small build's parameters, never on a
-  whole build, and was last run on the RTL before this revision's timing
-  work, so its results for `chw_slot_pack`, `chw_axi_port` and the others
-  are out of date and `chw_txq` has never been laid out. The constraints'
+  whole build. Except for `chw_slot_pack` and `chw_axi_port`, it was last
+  run on the RTL before this revision's timing work, so the other units'
+  results are out of date, and `chw_txq` has never been laid out. The
+  layout of `chw_axi_port` misses hold at BC by 2.1 ps on one path, because
+  the second hold repair stopped at its buffer limit after the registered
+  address map added a hold-critical path for every map bit; a run with a
+  higher limit was not made. The constraints'
   60 ps clock uncertainty also applies to hold, so at the fast corner hold
   repair nearly doubles the cells of some units (`chw_csr` grows from 9,267
   cells to 18,141).
@@ -207,11 +219,6 @@ a test or a review.
   DBI on, T0 and T1 train only where T2 has a passing pair (T3 and T4 with
   T5), a held group without a pair stays at its start codes, and the DBI
   settings are taken at the start of a sweep.
-- Two candidates are not pure register outputs as the grant stage asks: the
-  training row candidate is blanked by refresh's ACT block after its
-  register, and the power unit's exit flag is decoded from its candidate
-  register. Neither is in the specification's table of combinational
-  crossings.
 - Mutant rows 8 and 26 are waived with their reasons in
   `dv/mutants/waivers.tsv`; rows 4, 15, 40 and 43 survive their tests and are
   proved equivalent by eqy. Row 26 has not been tried again with an
