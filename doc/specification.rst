@@ -433,6 +433,13 @@ every half the leading PC can take, and the source priority and the leader's
 half select the result, so no priority encoder waits for another or for the
 priority.
 
+The channel mode is decoded from the reconfiguration lane's registers and
+reaches the slot packer late in the cycle. Steps 2 and 3 are therefore worked
+out once for each mode that lets a different set of sources take part
+(normal, quiesced, WDQS-to-CK training, and none), and the mode selects one of
+the four results just before the grants leave. The mode never waits for the
+arbitration, and the grants are the same as if it had gated the candidates.
+
 Masks
 ~~~~~
 
@@ -593,7 +600,7 @@ clock uncertainty, and are counted from the clock edge.
      - 80 ps (one select), taken from the slot packer's 1300 ps
    * - ``pack_chan_busy``, ``pack_train_rfc_busy``
      - ``chw_slot_pack`` to ``chw_recfg`` and ``chw_train``
-     - 200 ps (an OR of timer registers, an inverted mask bit)
+     - 200 ps (each flag leaves from a register of its own)
 
 Bank timing
 -----------
@@ -959,7 +966,12 @@ PREpb to bank 0 (SID 0, BA 0) if it is open, ACT to bank 0 with MAP_TRAIN.ROW,
 WR to column 0 with pattern A, WR to column 1 with pattern B, RD of column 0 and
 RD of column 1, all at the earliest cycles the slot packer allows. The ACT waits
 while refresh blocks ACT to bank 0 (RAAMMT) or holds the bank. The window
-offers each command from its candidate registers. Both possible next
+offers each command from its candidate registers. Its row offer is registered
+with the block and hold of the cycle before, as the queue's row candidate is,
+so an ACT offered in the cycle that a block or hold rises can still be
+granted. An ACT granted in that cycle is the one the hold then waits for, and
+RAAMMT of bank 0 is only reached through an ACT to bank 0, which cannot repeat
+within tRC. Both possible next
 candidates, the one for a grant and the one without, are formed from
 registered state beforehand, and the grant only selects between them, so no
 decision follows the grant within the cycle. When the compare results of both

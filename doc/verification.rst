@@ -377,6 +377,13 @@ passes ``txq_random_q64`` and ``top_pwr_down_small``, which runs that
 assertion, and no eqy proof was made, because the proof would also need every
 queued entry's page state to agree with its bank, so the row stays waived.
 
+Rows 22 and 24 have since left the table. Both sat in ``chw_slot_pack``, and
+the grant stage, now worked out once per channel mode in ``chw_grant_arb``,
+no longer holds their lines. The table keeps 37 rows. After that change the
+nine rows of ``cmd`` and ``axi`` were run again with ``tools/run_mutants.sh``
+(``enabled.txt`` cut to those two units for the run): seven were killed, row
+43 was proved equivalent by eqy and row 8 is waived.
+
 Synthesis
 ---------
 
@@ -386,6 +393,38 @@ uncertainty, and 800 ps of each cycle spent outside the unit on every data
 port. A path from an input of a unit to one of its outputs is left 423 ps, so
 a unit's worst path often starts at a port that is a register in the whole
 design (``cfg_dp`` and ``cfg_map``, for example, come from ``chw_csr``).
+
+The crossing ports of ``chw_slot_pack`` are the exception. They take the
+budgets of the specification's table of combinational crossings, and only
+their maximum delays differ from the common ones:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay
+     - Reason
+   * - candidates and urgency of the queue's columns, refresh,
+       reconfiguration, training's columns and power, and the power exit flag
+     - input 0 ps, driven by a flip-flop
+     - register outputs of their sources
+   * - ``txq_pack_row_cand``, ``train_pack_row_cand``
+     - input 80 ps, driven by a flip-flop
+     - one select of the channel glue after the register
+   * - grants (``pack_*_grant``) other than the row grant of training
+     - output 723 ps, so valid by 1300 ps
+     - the source has the rest of the cycle to its registers
+   * - ``pack_train_row_grant``
+     - output 803 ps, so valid by 1220 ps
+     - the glue's split between training and power takes 80 ps of the 1300 ps
+   * - ``pack_chan_busy``, ``pack_train_rfc_busy``
+     - output 1823 ps, so valid by 200 ps
+     - register outputs that the receivers take early
+
+The output delays are the period less the uncertainty less the time by which
+the port must be valid. The port names are matched on the slot packer's side
+of each crossing only (candidates as inputs, grants as outputs), so the
+sources keep the common budgets on their own ports.
 
 The slack is the synthesis estimate of the layout (wires, clock tree and port
 buffers) for the default goal, which trades spare time for area, so a small
@@ -532,10 +571,43 @@ the same constraints, by their lines of ``make synth-units``.
 The small build's worst path before repair runs from the AXI read side's
 ``eng_row_q`` into ``ring_head_q`` (-290 ps), and the large build's from the
 read queue's entries through the age matrix into the queue's row candidate
-(-706 ps). ``chw_slot_pack`` alone cannot meet the clock under the unit
-constraints, because its grants are a combinational crossing (specification,
-Combinational crossings) that leaves only 423 ps between the 800 ps input and
-output budgets; with a register on every port it missed by 30 ps.
+(-706 ps). ``chw_slot_pack`` could not meet the clock under the common
+budgets, because its grants are a combinational crossing that leaves only
+423 ps between the 800 ps input and output budgets; with a register on every
+port it missed by 30 ps.
+
+``chw_slot_pack`` was then synthesized alone with the crossing budgets above,
+on the RTL of commit a46073f, in which the grant stage is worked out per
+channel mode and the busy flags leave from registers. The first row is the
+line of ``make synth-units``, and the second has the parameters of the layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameters
+     - Cells
+     - Slack by the layout estimate (ps)
+     - Latest paths
+     - Target
+   * - ``SID_BITS=2``
+     - 94,248
+     - -165
+     - ``pack_train_rfc_busy`` and ``pack_chan_busy`` from their registers
+       (-55 ps), a bank mask register to ``pack_train_row_grant`` through the
+       64-to-1 bank select (-41 ps); the -165 ps come from the tool's timing
+       of the whole unit, whose worst path runs from ``cfg_timing`` into the
+       timer table's mask registers
+     - ``make synth-units``
+   * - ``SID_BITS=0``
+     - 42,760
+     - -41
+     - ``pack_train_rfc_busy`` and ``pack_chan_busy`` from their registers;
+       the grants meet by 23 ps and more, the bank timer's state by 79 ps
+     - ``tools/synth.sh`` as ``make pnr-chw_slot_pack`` runs it
+
+Before this change the same run at ``SID_BITS=0`` missed by 169 ps, with the
+channel mode (``cfg_mode``, under the common 800 ps budget) reaching the grants
+and the bank state through the whole arbitration.
 
 ``chw_txq`` was synthesized alone again after a write of one burst started
 waiting a cycle in its window slot and the insert-to-pick bypass started taking
@@ -906,7 +978,8 @@ picoseconds, and the total negative slack follows where there is any. All
 layout and equivalence figures are from ``make pnr-UNIT``, run one unit at a
 time on three router threads. The layout cell count includes the clock tree,
 taps, ties and the buffers of timing repair, most of them hold buffers.
-Every unit met on its first layout of this revision.
+Every unit met on its first layout of this revision. The rows of
+``chw_slot_pack`` and ``chw_axi_port`` come from revision ``a46073f``.
 
 .. list-table::
    :header-rows: 1
@@ -974,6 +1047,24 @@ Every unit met on its first layout of this revision.
      - 8.4
      - 0, 0
      - pass
+   * - ``chw_slot_pack`` (a46073f)
+     - 42,760, 63,990
+     - 7,457, 59%
+     - -103.1 / -325.4
+     - 83.5
+     - 32.6
+     - 8.4
+     - 0, 0
+     - pass
+   * - ``chw_axi_port`` (a46073f)
+     - 61,306, 134,810
+     - 17,456, 68%
+     - 53.8
+     - 57.9
+     - 247.8
+     - -2.1 / -2.1
+     - 0, 0
+     - pass
    * - ``chw_rdp``
      - 37,291, 68,390
      - 9,132, 62%
@@ -999,12 +1090,38 @@ entry state (``u_wrq.wait_valid_q``). Hold repair adds about 18,000 buffers
 to it, which is most of the growth from 88,540 cells to 120,518. Its layout
 took about 18 minutes from the start of synthesis, and its proof about 8.
 
-``chw_slot_pack`` and ``chw_axi_port`` are left out of this run because
-their RTL is being reworked for timing, and their rows come from the layouts
-of that work. On revision ``f03c1fc`` both missed setup at WC,
-``chw_slot_pack`` by 456.8 ps and ``chw_axi_port`` by 41.1 ps, on paths that
-run from an input to an output in one cycle and so keep only 423 ps between
-the two 800 ps port budgets.
+``chw_slot_pack`` was laid out again on the RTL of commit a46073f, with the
+crossing budgets of the constraints (see Synthesis) and the grant stage worked
+out per channel mode. Every grant path and every path into the bank timer now
+meets at both corners. On the older RTL, under the common budgets, the grants
+had missed by 456.8 ps at WC and the bank state (``bank_q``) by about 270 ps.
+What is left are the three busy flags (``pack_chan_busy`` and both
+``pack_train_rfc_busy``), which make up the whole negative slack at WC. Each
+leaves from a flip-flop (synthesis merged the training flags' copies with the
+mask bits they equal), but the routed clock tree reaches the flip-flop of
+``pack_chan_busy`` 168 ps after the clock source, and its clock-to-output
+delay, an inverter and the port buffer add 135 ps, so the flag is at the port
+at 303 ps against the 200 ps of the specification's table. The table counts its budgets
+from the clock edge, and the constraints take that edge at the clock port, as
+for every other budget. The units that read the flags sit on the same clock
+tree, so if the edge is meant at the registers the flags meet the budget by
+about 65 ps. This was one layout, not two, because no change to the RTL can
+move a register output earlier, and the reading of the table is left to the
+specification.
+
+``chw_axi_port`` had missed setup at WC by 41.1 ps on the RTL of f03c1fc,
+from the address map input (``cfg_map``) through the XOR bank hash to
+``axi_txq_rd_line`` and ``axi_txq_rd_valid`` in the same cycle. The port now
+registers its map (a map write applies from the second cycle after the APB
+access, as the register description says), and its layout on the RTL of
+a46073f meets setup at both corners, by 53.8 ps at WC. It misses hold at BC
+by 2.1 ps on one path, from ``u_wr.u_beat_queue.out_data_q[18]`` to
+``u_wr.resp_strb_q[17]``, because the second hold repair stopped at its
+buffer limit (14,681 buffers). The registered map adds a path from every
+bit of ``cfg_map`` straight into a register, and each needs hold buffers of
+its own under the constraints' 60 ps of uncertainty (-387 ps before repair). The layout took about 90 minutes on two
+threads of a heavily loaded machine, so no second attempt with a higher
+buffer limit was made.
 
 The gate-level tests of ``make gatelevel`` pass on this revision's small
 build of 457,012 cells: ``random`` (11,887 cycles, 442,564 bytes compared,
