@@ -519,3 +519,68 @@ and the update sequence.
      - high
      - A PC with a SID at 7 or more keeps sending REFab under a new hold and reports idle only below 7, so every SID enters the rest of an update at 6 or less.
      - ``refresh_refi_cut_refab`` (fails without the wait); formal ``refi_change_ab``
+
+Review of the later changes
+---------------------------
+
+The queue's auto-precharge and starvation changes, the tREFI change rules,
+the grant stage's crossing budgets and the reset timing were reviewed again
+against the requirements by a reviewer who had no part in them. Rows R1 to R4
+concern the bound on a read that conflicts with a row-hit stream under urgent
+REFpb, which a top-level test had also derived independently as larger than
+the specification's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Large build, URGENT 1, every SID of both PCs one round behind when the read becomes the oldest aged. After each round a PC waits out tRFCpb (172 CK), and only the other PC's two REFpb overlap it, so each of the three gaps adds 148 CK to the 1,536 CK of REFpb spacing. W is 660 cycles of refresh, not 512.
+     - medium
+     - W adds ceil((S - 1) x (tRFCpb - 2 x tRREFD) / 3), in the specification and in the queue checker's bound.
+     - ``sched_starve_refpb_*``, ``sched_conflict_refpb_*``, ``a_read_starve_bound``
+   * - R2
+     - The test's older row hits are all in one bank, so each line's two bursts are tCCDL apart: 8 CK per line, not 4.
+     - medium
+     - The line bound counts ceil(2 x tCCDL x Q / 3) and the test limit ceil(2 x tCCDL x L / 3) for the L lines of the read.
+     - ``sched_starve_refpb_*``
+   * - R3
+     - With R1 and R2 the table's figures are wrong: 773, 1,008 and 1,053 cycles in the large build and 241, 391 and 436 in the small one, against 625, 775 and 813, and 241, 348 and 386.
+     - low
+     - Table and README corrected. The measured waits (592 and 598 large, 190 and 184 small) meet either figure.
+     - ``sched_starve_refpb_*``
+   * - R4
+     - The condition "no SID owes more than one round beyond the urgency level" lets a SID at URGENT + 1 owe two rounds, and a tREFI charge inside a wait of nearly a whole tREFI adds a third, so W has no fixed value.
+     - medium
+     - The bound is stated from a debt at the urgency level with no tREFI charge in the wait, and each charge in the wait adds one round per SID. The conflict tests derive their own limit with one charge in the wait.
+     - ``sched_conflict_refpb_*``; ``sched_conflict_refpb_refi_large`` stays a known failure, because at tREFI 1,500 CK one charge's rounds outlast tREFI
+   * - R5
+     - An APB write with its setup phase at edge 1 and its access phase at edge 2 after the release: the register text promised PREADY high at edge 2, while the register block is still in reset there.
+     - high (lost write), if the design followed the text
+     - The design holds PREADY low until the fourth edge after the release, and the register text now says so. The write completes with its value kept.
+     - ``top_review_apb_release_*`` (setup phases at edges 0 to 3)
+   * - R6
+     - The fourth edge holds only when the release meets the synchronizer's recovery time before edge 1, and the text gave no edge for W.
+     - low
+     - The interface gives the fifth edge for a release inside the recovery window and says write data follows its address.
+     - ``top_reset_first_edge_*``, ``top_reset_edges_*``
+   * - R7
+     - REFpb, large build, tREFI cut from 8,000 to 1,500 CK and raised back: fallback REFabs and rounds pay one SID ten times within the last 8,000 CK before the rise, while the specification's window drops a payment once it is one tREFI old at the tREFI then in force.
+     - medium
+     - None in the design. We keep the rule that a payment which has left the window at the tREFI in force stays out after a rise, because those payments followed the refresh rate that the shorter tREFI asked for. The channel model and the test count the same rule, and the requirement's limit is read per tREFI in force.
+     - ``top_refi_change_*`` (the return from 1,500 to 8,000 CK in REFpb mode, large build, finds at most 6 payments in a window)
+   * - R8
+     - L1 and L2 are the last queued hits of a bank and a conflicting read Z is queued. L1 is picked in cycle c and L2 in c + 1. L1's second burst is decided in c + 2, when L2 no longer counts as a queued hit, so it could go as RDA with L2 still in the window.
+     - high, if reachable
+     - No fault found. Auto-precharge is kept off a burst while another request of its bank waits in the window or is picked in the same cycle, which the specification now states. A sweep of 54 timings found no read after an auto-precharge, no violation and no hang.
+     - ``top_review_ap_hit_*``
+   * - R9
+     - The channel mode is decoded from the reconfiguration lane's registers and reaches the slot packer late, but the table of combinational crossings had no row for it, and the four precomputed results named no set for the power states, so a literal reading of "none" would never grant PDX or SRX.
+     - low
+     - The table gives the mode the common input budget, which it meets because it only selects among the precomputed results, and the specification names the sources of each case: the power unit takes part in all four.
+     - ``top_pwr_*``, ``pwr_*``, ``cmd_model_power``

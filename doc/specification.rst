@@ -439,6 +439,10 @@ out once for each mode that lets a different set of sources take part
 (normal, quiesced, WDQS-to-CK training, and none), and the mode selects one of
 the four results just before the grants leave. The mode never waits for the
 arbitration, and the grants are the same as if it had gated the candidates.
+The power unit takes part in all four, so the case "none", which the
+power-down and self-refresh modes select, still grants PDX and SRX. Only in
+the reset mode does no power command go. In a power state the queue,
+reconfiguration, training and refresh take part in no case.
 
 Masks
 ~~~~~
@@ -601,6 +605,10 @@ clock uncertainty, and are counted from the clock edge.
    * - ``pack_chan_busy``, ``pack_train_rfc_busy``
      - ``chw_slot_pack`` to ``chw_recfg`` and ``chw_train``
      - 200 ps (each flag leaves from a register of its own)
+   * - channel mode (``cfg_mode``)
+     - ``chw_recfg`` to ``chw_slot_pack``
+     - decoded from the lane's registers and valid by 800 ps, the common
+       input budget; it only selects among the four precomputed results
 
 Bank timing
 -----------
