@@ -73,13 +73,37 @@ module chw_train_checker
   assert property (@(posedge clk) disable iff (!rst_n) align_run inside {3'b000, 3'b111});
 
   for (genvar pc = 0; pc < 2; pc++) begin : g_pc
+    // Sampled values come from copies of this PC's elements, because a
+    // $past of an element of an unpacked array stops Verilator
+    logic             refresh_urgent;
+    logic             act_block;
+    logic             rfc_busy;
+    logic             queue_idle;
+    logic             hold;
+    logic       [1:0] issued;
+    logic       [1:0] returned;
+    row_req_t         row_request;
+    col_cand_t        col_cand;
+    phy_delay_t       register_delay;
+
+    assign refresh_urgent = refresh_train_urgent[pc];
+    assign act_block      = refresh_train_act_block[pc];
+    assign rfc_busy       = pack_train_rfc_busy[pc];
+    assign queue_idle     = txq_train_idle[pc];
+    assign hold           = train_txq_hold[pc];
+    assign issued         = reads_issued[pc];
+    assign returned       = reads_returned[pc];
+    assign row_request    = train_pack_row_cand[pc].req;
+    assign col_cand       = train_pack_col_cand[pc];
+    assign register_delay = csr_delay[pc];
+
     // Window start and stay
     a_window_start :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         window_open[pc]
     ) |-> $past(
         pwr_train_state == PSTATE_ACTIVE && cfg_mode == MODE_NORMAL && !recfg_train_block &&
-        !refresh_train_urgent[pc] && !align_busy
+        !refresh_urgent && !align_busy
     ))
     else $error("PC%0d window opened while not allowed", pc);
 
@@ -88,7 +112,7 @@ module chw_train_checker
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         window_open[pc]
     ) |-> $past(
-        !refresh_train_act_block[pc] && !pack_train_rfc_busy[pc]
+        !act_block && !rfc_busy
     ))
     else $error("PC%0d window opened with its ACT blocked by refresh", pc);
 
@@ -105,11 +129,7 @@ module chw_train_checker
 
     // The hold ends only after every read of the window returned
     a_release_after_reads :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
-        train_txq_hold[pc]
-    ) |-> $past(
-        reads_returned[pc] == reads_issued[pc]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(hold) |-> $past(returned == issued))
     else $error("PC%0d hold released with a training read outstanding", pc);
 
     a_reads_bounded :
@@ -145,7 +165,7 @@ module chw_train_checker
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         window_apply[pc]
     ) |-> $past(
-        txq_train_idle[pc]
+        queue_idle
     ) && train_txq_hold[pc])
     else $error("PC%0d sweep codes applied with host bursts in flight", pc);
 
@@ -161,14 +181,14 @@ module chw_train_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         pack_train_row_grant[pc] |=> !train_pack_row_cand[pc].valid
         || train_pack_row_cand[pc].req != $past(
-        train_pack_row_cand[pc].req
+        row_request
     ));
 
     a_col_withdrawn :
     assert property (@(posedge clk) disable iff (!rst_n)
         pack_train_col_grant[pc] |=> !train_pack_col_cand[pc].valid
         || train_pack_col_cand[pc].req != $past(
-        train_pack_col_cand[pc].req
+        col_cand.req
     ));
 
     // A candidate left without a grant is offered again unchanged or
@@ -177,14 +197,14 @@ module chw_train_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         train_pack_row_cand[pc].valid && !pack_train_row_grant[pc] |=> !train_pack_row_cand[pc].valid
         || train_pack_row_cand[pc].req == $past(
-        train_pack_row_cand[pc].req
+        row_request
     ));
 
     a_col_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         train_pack_col_cand[pc].valid && !pack_train_col_grant[pc] |=> !train_pack_col_cand[pc].valid
         || train_pack_col_cand[pc] == $past(
-        train_pack_col_cand[pc]
+        col_cand
     ));
 
     // Window length and gap
@@ -200,7 +220,7 @@ module chw_train_checker
       end else begin
         hold_cycles <= train_txq_hold[pc] ? hold_cycles + 1 : 0;
         gap_cycles  <= train_txq_hold[pc] ? 0 : gap_cycles + 1;
-        if ($fell(train_txq_hold[pc])) released <= 1'b1;
+        if ($fell(hold)) released <= 1'b1;
       end
     end
 
@@ -211,7 +231,7 @@ module chw_train_checker
 
     a_window_gap :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        train_txq_hold[pc]
+        hold
     ) && released |-> gap_cycles >= int'(cfg_train.gap))
     else $error("PC%0d windows %0d cycles apart", pc, gap_cycles);
 
@@ -222,7 +242,7 @@ module chw_train_checker
     ) && !$past(
         window_apply[pc]
     ) |-> train_phy_delay[pc] == $past(
-        csr_delay[pc]
+        register_delay
     ));
 
     a_phy_run_whole :
