@@ -6,8 +6,6 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:?build folder}
 jobs=${2:-2}
 filter=${3:-}
-runs=${COVERAGE_RUNS:-2}
-builds=$(( (jobs + 1) / 2 ))
 # A test may take COVERAGE_TIME_LIMIT seconds of processor time, so that a
 # loaded machine does not time it out, and three times that of wall time
 limit=${COVERAGE_TIME_LIMIT:-1800}
@@ -53,13 +51,15 @@ for file in $drop_files; do
     { echo "coverage: $file in $dropped needs a written reason"; exit 1; }
 done
 
-# Gcc takes over 20 minutes on the top level at the default -Os, and -O1
-# builds it in a fraction of that time with little loss of speed. The unit
-# testbenches build four times faster still without optimization, and only
-# the random command tests then run for minutes. Loops stay rolled because
-# unrolling only copies the counters of each line.
-vflags=(--binary --timing --assert --coverage-line --coverage-user
-  -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 --timescale 1ns/1ps --build-jobs 2)
+# Builds generate C++ only, and make compiles it in a second step that can
+# take several job slots. Loops stay rolled because unrolling only copies
+# the counters of each line. Verilator keeps the training bench's toggle
+# count, a function with a ref argument, as a call, and refuses that call's
+# read of a bench variable as unsupported (IMPURE). The waiver lets it
+# through, and the bench's own checks still judge the result.
+vflags=(--main --exe --timing --assert --coverage-line --coverage-user
+  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --unroll-count 4 --timescale 1ns/1ps
+  --output-split 20000 --output-split-cfuncs 2000)
 
 # Tests of the lists, less the skipped ones, each with the build it needs
 : >"$out/run.txt"
@@ -88,7 +88,7 @@ run_one() {
       seed=*) seed=${word#seed=} ;;
       xfail) expect_fail=1 ;;
       -G*) ;;
-      *) args+=("$word") ;;
+      *) args+=("${word//@BUILD@/$build_root}") ;;
     esac
   done
   local log=$out/$name.log dat=$out/data/$name.dat
@@ -108,23 +108,66 @@ run_one() {
   fi
 }
 export -f run_one
-export out root limit
 
-# One build per file list, top and parameter set, removed after its tests.
-# Builds run side by side, each with two compile jobs and two test runs, and
-# the top-level ones start first because they take longest.
+# A list argument names files of the build folder as @BUILD@
+build_root=$(dirname "$out")
+export out root limit build_root
+
+# Every Verilator run, compile job and test takes a job slot. CI shares its
+# slots among its steps, and a run outside CI makes JOBS slots of its own.
+if [ -z "${CI_SLOTS_DIR:-}" ]; then
+  rm -rf "$out/slots"
+  mkdir -p "$out/slots"
+  for slot in $(seq "$jobs"); do : >"$out/slots/slot.$slot"; done
+  export CI_SLOTS_DIR=$out/slots
+fi
+slot_total=$(find "$CI_SLOTS_DIR" -name 'slot.*' | wc -l)
+top_jobs=$(( slot_total < 4 ? slot_total : 4 ))
+
+# Compile a generated model. The top level compiles with up to four jobs at
+# -O1, except for files over 8 MB, which are built without optimization and
+# with the precompiled header of the slow files, built with the same flags.
+# Those hold the testbench's test sequences as one coroutine that gcc cannot
+# split, which alone took over 15 minutes at -O1 and runs very little.
+# Unit testbenches compile without optimization, with one job each.
+compile_model() {
+  local obj=$1 top=$2 tag=$3 file opt=-O0 jobs=1
+  local wrapper=$obj/coverage.mk
+  if [ "$top" = tb_hbmc ]; then
+    opt=-O1
+    jobs=$top_jobs
+  fi
+  {
+    echo "include V$top.mk"
+    echo "OPT_FAST = $opt"
+    echo "OPT_SLOW = -O0"
+    echo "OPT_GLOBAL = -O1"
+    for file in $(sed -n '/^VM_CLASSES_FAST/,/^$/p' "$obj/V${top}_classes.mk" | grep -v '[=:]' | tr -d '\\'); do
+      if [ "$(stat -c %s "$obj/$file.cpp")" -gt 8000000 ]; then
+        echo "$file.o: private OPT_FAST = -O0"
+        echo "$file.o: private VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+        echo "$file.o: V${top}__pch.h.slow.gch"
+      fi
+    done
+  } >"$wrapper"
+  SLOT_COUNT=$jobs scripts/slot.sh make -C "$obj" -f coverage.mk -j "$jobs" "$tag"
+}
+export -f compile_model
+export top_jobs
+
+# One build per file list, top and parameter set, removed after its tests
 build_one() {
   local tag=$1 flist=$2 top=$3
   shift 3
-  local obj=$out/obj_$tag list=$out/lists/$tag.f start=$SECONDS opt=-O0 cpu
+  local obj=$out/obj_$tag list=$out/lists/$tag.f start=$SECONDS cpu
   local TIMEFORMAT='%0U %0S'
-  [ "$top" != tb_hbmc ] || opt=-O1
   flatten "$root/$flist" | grep -v -x -F -f <(printf '%s\n' $drop_files | sed "s|^|$root/|") \
     >"$list" || true
-  cpu=$( { time (cd "$root" && scripts/slot.sh verilator "${vflags[@]}" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-      --top-module "$top" "$@" -f "$list" --Mdir "$obj" -o "$tag" </dev/null >"$out/build_$tag.log" 2>&1;
+  cpu=$( { time (cd "$root" && scripts/slot.sh verilator "${vflags[@]}" --build-jobs "$top_jobs" \
+      --top-module "$top" "$@" -f "$list" --Mdir "$obj" -o "$tag" </dev/null >"$out/build_$tag.log" 2>&1 &&
+      compile_model "$obj" "$top" "$tag" </dev/null >>"$out/build_$tag.log" 2>&1;
       echo $? >"$out/build_$tag.rc"); } 2>&1)
-  if [ "$(cat "$out/build_$tag.rc")" != 0 ]; then
+  if [ "$(cat "$out/build_$tag.rc")" != 0 ] || [ ! -x "$obj/$tag" ]; then
     echo "coverage: build of $tag FAILED (log $out/build_$tag.log)"
     awk -v tag="$tag" '$1 == tag { print "FAIL " $2 " (build failed)" }' "$out/run.txt" |
       tee -a "$out/results.txt"
@@ -135,18 +178,24 @@ build_one() {
   echo "coverage: built $tag in $((SECONDS - start)) s, cpu $(( ${cpu% *} + ${cpu#* } )) s"
   start=$SECONDS
   awk -v tag="$tag" -v binary="$obj/$tag" '$1 == tag { $1 = ""; $2 = $2 " " binary; print }' "$out/run.txt" |
-    xargs -r -P "$runs" -L 1 bash -c 'run_one "$@"' _ | tee -a "$out/results.txt"
+    xargs -r -P "$slot_total" -L 1 bash -c 'run_one "$@"' _ | tee -a "$out/results.txt"
   echo "coverage: ran the tests of $tag in $((SECONDS - start)) s"
   rm -rf "$obj"
 }
 export -f build_one flatten
-export drop_files runs
+export drop_files slot_total
 printf '%s\n' "${vflags[@]}" >"$out/vflags.txt"
 
-# (xargs reads a line that ends in a blank as continued on the next line)
+# All builds start at once and wait for their slots, the top-level ones
+# first because they take longest. (xargs reads a line that ends in a blank
+# as continued on the next line.)
 sed 's/ *$//' "$out/builds.txt" | sort -u | awk -v large="$large" '{ print ($3 != "tb_hbmc" ? 2 : index($0, large) ? 0 : 1), $0 }' |
   sort -k1,1n | cut -d' ' -f2- |
-  xargs -r -P "$builds" -L 1 bash -c 'mapfile -t vflags <"$out/vflags.txt"; build_one "$@"' _
+  while read -r line; do
+    echo "$line"
+    sleep 1
+  done |
+  xargs -r -P 0 -L 1 bash -c 'mapfile -t vflags <"$out/vflags.txt"; build_one "$@"' _
 
 # A dropped file must still be named by some file list
 for file in $drop_files; do
@@ -169,6 +218,9 @@ if [ ${#data[@]} -eq 0 ]; then
 fi
 verilator_coverage --write "$out/merged.dat" --write-info "$out/merged.info" "${data[@]}" \
   >"$out/merge.log" 2>&1 || { echo "coverage: merge FAILED (log $out/merge.log)"; exit 1; }
+rm -rf "$out/annotate"
+verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" \
+  >"$out/annotate.log" 2>&1 || { echo "coverage: annotation FAILED (log $out/annotate.log)"; status=1; }
 python3 "$root/scripts/coverage_report.py" "$out/merged.info" "$exclusions" "$root" \
   "$out/report.txt" "$plan" "$uncovered" "$out" || status=1
 exit $status

@@ -197,20 +197,25 @@ def main():
         with open(path) as file:
             if re.search(r"^\s*module\b", file.read(), re.M):
                 missing.append(source)
-    if missing:
-        fail(f"modules with no coverage data: {' '.join(missing)}")
-    if not cover_ok:
-        sys.exit(1)
 
+    # Every check is reported before the exit status is set
+    ok = cover_ok
+    if missing:
+        print(f"coverage: modules with no coverage data: {' '.join(missing)}")
+        ok = False
     unused = [rule[0] for rule in rules if rule[3] == 0]
     if unused:
-        fail(f"exclusions that match no point: {' '.join(unused)}")
+        print(f"coverage: exclusions that match no point: {' '.join(unused)}")
+        ok = False
     line, branch = percent("total", "line")[0], percent("total", "branch")[0]
     if line < REQUIRED or branch < REQUIRED:
         print(f"coverage: {line:.1f}% of lines and {branch:.1f}% of branches, "
               f"below the required {REQUIRED:.0f}% (report {report})")
+        ok = False
+    else:
+        print(f"coverage: {line:.1f}% of lines and {branch:.1f}% of branches (report {report})")
+    if not ok:
         sys.exit(1)
-    print(f"coverage: {line:.1f}% of lines and {branch:.1f}% of branches (report {report})")
 
 
 if __name__ == "__main__":
