@@ -121,14 +121,15 @@ MRS while a queue is busy, and commit only with the data paths idle.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the flow needs and then starts five make targets
-side by side: ``test``, ``mutants``, ``formal``, ``lint`` and ``elab``. It
-skips ``coverage`` and says so in its log, because no full coverage run has
-finished yet (see Coverage below). The steps share one job slot per core
-(``scripts/slot.sh``). Every simulation, Verilator build and proof task takes
-a slot, so the steps together keep to the core count, and a step that runs
-out of work leaves its cores to the others. Lint and elab are single
-processes and run outside the slots. Each step writes ``build/ci/STEP.log``,
+``.ci/run`` installs what the flow needs and then starts six make targets
+side by side: ``coverage``, ``test``, ``mutants``, ``formal``, ``lint`` and
+``elab``. The steps share one job slot per core (``scripts/slot.sh``).
+Every simulation, Verilator run, compile job and proof task takes a slot,
+so the steps together keep to the core count, and a step that runs out of
+work leaves its cores to the others. A compile of the top level for
+coverage takes up to four slots at once, which it gathers one by one under
+a lock, so that two such compiles never each hold part of what the other
+waits for. Lint and elab are single processes and run outside the slots. Each step writes ``build/ci/STEP.log``,
 and the run prints the wall time of every step and of the whole. A step fails
 on any failed, crashed, timed-out or unparsed check.
 
@@ -159,6 +160,24 @@ twelve tests and that row; each was then run alone on the final revision.
      - 383 s for 15 tasks
    * - ``elab``
      - 23 s
+
+That run had no coverage step, and coverage has not yet run to its end on
+this revision (see Coverage), so the time of a run with it is an estimate.
+Because the steps share the slots, a run takes about the processor time of
+all its steps over the core count. The run above used about 14,300 s: the
+test step's 11,600 s, about 1,100 s for the mutants and 700 s for the proofs
+(their own runs below), and about 700 s for lint and elab. Over eight cores
+that is 1,790 s, close to the 1,916 s it took. The coverage step runs the
+same tests again under Verilator and adds 24 builds. If a test takes about
+as long under Verilator as in the simulator, as the few top-level tests
+timed in both did, its tests take about 12,000 s, and its builds about
+4,000 s (the small top level's Verilator run alone takes 163 s and a unit
+build 70 to 180 s). That puts a run with coverage at about 30,300 s of
+processor time, or 3,800 s on eight cores. That is near the 60-minute
+limit, and a machine with fewer cores will pass it. Half an hour cannot be
+reached while every test runs in both simulators. The first CI runs with
+coverage must be timed, and shorter top-level runs where a run's length
+measures no figure are the place to save.
 
 Proofs
 ------
@@ -477,20 +496,41 @@ than uncovered.
 
 The SID logic and the channel wiring are counted from a reduced large
 build. The large top-level tests run in a build of two channels with two
-SID bits and 64-entry queues (``COVERAGE_LARGE``). No generate condition of
-``rtl/`` depends on the number of channels beyond loop bounds and widths, so
-two channels elaborate every line that four do, and the second channel makes
-the per-channel loops and the channel select take more than one value. The
-four-channel build generates about 190 MB of C++, which takes too long to
-compile for CI. The register block and the reconfiguration unit also
-run in four channels in their own testbenches, which covers the register
-decode of channels 2 and 3. The small top level adds the single-channel,
-SID-less and 32-entry cases, and every unit testbench runs in the sizes that
-its list names.
+SID bits and 64-entry queues (``COVERAGE_LARGE``). It contains every line of
+the four-channel build, because no generate condition of ``rtl/`` depends on
+the number of channels or on the queue depth beyond loop bounds and widths.
+The one generate condition on a depth, the macro shape in
+``chw_ram_1r1w``, is built only when synthesis defines ``CHW_RAM_MACROS``,
+so no simulation contains it. The second channel makes the per-channel
+loops and the channel select take more than one value, and the two SID bits
+build every SID-indexed block, such as the 64 bank entries of
+``chw_txq_bank`` and ``chw_txq_page`` and the per-SID refresh state. A
+32-entry build would contain the same lines, but we keep 64 entries
+because the large tests are written for the large build's queues, and the
+two generate in about the same time. The four-channel build generates about
+190 MB of C++, which takes too long to compile for CI. The register block
+and the reconfiguration unit also run in four channels in their own
+testbenches, which covers the register decode of channels 2 and 3. The
+small top level adds the single-channel, SID-less and 32-entry cases, and
+every unit testbench runs in the sizes that its list names.
 
-The builds run side by side, the top-level ones first, each with ``-O1``
-for the top level and without optimization for the units, which then build
-about four times faster. A build folder is removed once its tests have run.
+Verilator only generates the C++ of a build, in one job slot, and make then
+compiles it with one job slot per compile job. A unit testbench compiles in
+one job without optimization. The top level compiles in up to four jobs at
+``-O1``, except for the file that holds the testbench's test sequences.
+Verilator inlines every task of the tests into one coroutine of about
+230,000 lines (18 MB of C++), which gcc cannot split, and at ``-O1`` that
+file alone took over 15 minutes of processor time. It runs very little, so
+every generated file over 8 MB is compiled without optimization and the
+rest of the model keeps ``-O1``. All builds start together and wait for
+their slots, the top-level ones first, and each build runs its tests as
+soon as it is compiled, one slot per test. A build folder is removed once
+its tests have run.
+
+The builds pass ``-Wno-IMPURE``. Verilator keeps the training bench's
+toggle count, a function with a ``ref`` argument, as a call and then
+refuses the call's read of a bench variable as unsupported. The generated
+call reads the variable correctly, and the bench checks its own results.
 
 Registers start at zero under Verilator. With random start values the first
 clock edge trips the AXI master's reset check and the channel model, because
@@ -499,7 +539,7 @@ edge, so its output is random until the first clock.
 
 ``dv/coverage/skipped_tests.txt`` names the tests that are left out,
 ``dv/coverage/dropped_files.txt`` the files that the Verilator builds leave
-out, and ``dv/coverage/exclusions.txt`` the code that is left out of the
+out (none at present), and ``dv/coverage/exclusions.txt`` the code that is left out of the
 figure, each with its reason. The script refuses an entry without a reason
 and one that matches nothing.
 
@@ -510,45 +550,37 @@ and one that matches nothing.
      - Reason
    * - tests ``model_*``
      - they run the HBM3 channel model alone, which contains no RTL
-   * - ``rtl/sva/chw_train_checker.sv`` in the Verilator builds
-     - Verilator 5.052 stops with an internal error on its ``$past`` of
-       unpacked-array elements; its assertions run in every test of
-       ``make test``
    * - ``rtl/sva``
      - the bound checkers are verification code that is never taped out
 
 Results
 ~~~~~~~
 
-No coverage figure of this revision exists yet, because ``make coverage``
-has not run to its end on an 8-core machine that other work kept at a load
-of 50 to 80. These parts were run on the RTL of revision f03c1fc:
+No coverage figure of this revision exists, because ``make coverage`` has
+not run to its end on it. One run of ``make coverage COVERAGE_JOBS=3`` was
+started on an 8-core machine that other work kept at a load of 50 to 77,
+where each of its three slots got about a tenth of a core. The parts of it
+that ended are below, with a second run of
+``make coverage TESTS='^(train_|csr_regs)'`` for the benches that the first
+one could not build or run.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Outcome
-   * - Verilator build of the two-channel top level with two SID bits
-     - 3 min 50 s of processor time to 113 MB of C++ (the one-channel build
-       gives 37 MB, the four-channel one about 190 MB); its C++ compile at
-       ``-O1`` with two jobs was stopped unfinished after 35 minutes of wall
-       time, when one of its files alone had taken 16 minutes of processor
-       time
-   * - SID-less command testbench (``slot_pack.f`` and ``slot_pack_model.f``
-       with ``SID_BITS`` 0)
-     - both build in Verilator again, in 120 to 131 s of processor time;
-       ``cmd_small_pairing`` and ``cmd_small_refpb_round`` pass, and
-       ``cmd_small_random`` was not run to its end
-   * - ``cmd_model_small_random`` without optimization
-     - ran past the 1800 s wall-time limit after about 9 minutes of
-       processor time, so the limit now counts processor time
-   * - unit builds of ``chw_pwr``, ``chw_train`` and ``chw_axi_port``
-     - 31 s, 112 s and 94 s of processor time; ``pwr_random``,
-       ``train_wdqs`` and ``train_eye_example`` pass
-   * - report of those three tests
-     - merges the data, checks the exclusions and the module list, and
-       counts 20 of the 145 cover points
+   * - Verilator run of the small top level
+     - 163 s of processor time (1,399 s of wall time), 63 MB of C++
+   * - unit builds, Verilator run and compile
+     - ``chw_txq`` with 32 entries 180 s, ``chw_refresh`` without SID bits
+       119 s, the small register block 70 s of processor time
+   * - training bench, both sizes, in the first run
+     - refused by Verilator (IMPURE), which the waiver above now lets
+       through
+   * - ``csr_regs_small`` and ``csr_regs_small_seed7`` in the second run
+     - pass, 9 s of processor time each; the first run passed them the
+       register table as ``@BUILD@`` unexpanded, which the script now
+       expands as the test runner does
 
 The figure in the README from before the training and power-state units
 were merged is withdrawn.
@@ -639,8 +671,7 @@ of its channel.
 No point has been counted over the lists on this revision, because the
 coverage run did not end, so ``dv/coverage/uncovered_points.txt`` is still
 empty and every point that the run does not reach will fail it until it is
-listed there with its reason or reached by a test. The three sample tests
-above hit 20 of the 145 points.
+listed there with its reason or reached by a test.
 
 Implementation
 --------------

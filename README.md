@@ -107,9 +107,9 @@ What is built and runs at the top level in both builds:
 | `make pnr` | layout of each unit of the small build at both corners, equivalence of each routed netlist, and the gate-level tests (`make pnr-UNIT`, `make gatelevel`); outside CI, see `doc/verification.rst` |
 
 CI runs `.ci/run`, which installs what it needs and runs lint, test, elab,
-formal and mutants side by side in one job slot per core, printing each
-step's wall time. It skips coverage, with the reason in the known issues. The
-tools behind these targets and their versions are in `tools/README.rst`.
+coverage, formal and mutants side by side in one job slot per core, printing
+each step's wall time. The tools behind these targets and their versions are
+in `tools/README.rst`.
 
 ## Measured results
 
@@ -134,8 +134,9 @@ figure in their log under `build/test/`.
 | ordering and grant-stage models | no error | 11,553, 170 and 146 states, no error | `make model` |
 | proofs at small sizes | refresh and slot-packing invariants | 15 tasks pass: 6 unbounded proofs by PDR, 9 bounded at depths 8 to 60 cycles (`dv/formal/*/README.rst`) | `make formal` |
 | one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 39 rows: 33 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26). Row 46 survived the test it was drawn with and is killed by `refresh_raa`, run alone after the CI run | `make mutants` |
-| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision (see the known issues) | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision: the coverage run did not end (see the known issues) | `make coverage` |
 | test plan's cover points | each hit at least once | counted by the testbench, not summed over the lists on this revision | `make coverage` |
+| CI run on 8 cores | aimed at 30 minutes, at most 60 | 1,916 s without coverage; with coverage an estimate of about 3,800 s from processor times, not measured | `.ci/run` |
 
 ## Known issues
 
@@ -164,12 +165,14 @@ a test or a review.
   60 ps clock uncertainty also applies to hold, so at the fast corner hold
   repair nearly doubles the cells of some units (`chw_csr` grows from 9,267
   cells to 18,141).
-- CI skips `make coverage`: its Verilator build of the reduced large top
-  level (two channels, two SID bits, 113 MB of C++) has not finished in the
-  time CI has, so no line, branch or cover-point figure of this revision
-  exists and the cover points that no test reaches are not listed with
-  reasons. The training unit's bound checker stops Verilator 5.052 with an
-  internal error, so the coverage builds leave it out.
+- `make coverage` has not run to its end on this revision, so no line,
+  branch or cover-point figure of it exists and the cover points that no
+  test reaches are not listed with reasons. CI now runs it, and its run time
+  with coverage is an estimate of about 3,800 s on eight cores, near the
+  60-minute limit, because no CI run with coverage has been timed. A run on
+  the shared 8-core machine at a load of 50 to 77 got about a tenth of a
+  core per job slot and was still building when this revision was
+  committed.
 - `top_grant_ap_reopen_small` and `top_grant_ap_reopen_large` fail (marked
   xfail). A 32 B write whose bank has a write to another row queued is not
   given auto-precharge, and a separate PREpb closes the row at the half the
