@@ -171,10 +171,10 @@ that is 1,790 s, close to the 1,916 s it took. The coverage step runs the
 same tests again under Verilator and adds 24 builds. If a test takes about
 as long under Verilator as in the simulator, as the few top-level tests
 timed in both did, its tests take about 12,000 s, and its builds about
-4,000 s (the small top level's Verilator run alone takes 163 s and a unit
-build 70 to 180 s). That puts a run with coverage at about 30,300 s of
-processor time, or 3,800 s on eight cores. That is near the 60-minute
-limit, and a machine with fewer cores will pass it. Half an hour cannot be
+4,000 s (the Verilator runs of the two top levels alone take 163 s and
+328 s, and a unit build 70 to 180 s). That puts a run with coverage at
+about 30,300 s of processor time, or 3,800 s on eight cores. That is near
+the 60-minute limit, and a machine with fewer cores will pass it. Half an hour cannot be
 reached while every test runs in both simulators. The first CI runs with
 coverage must be timed, and shorter top-level runs where a run's length
 measures no figure are the place to save.
@@ -505,9 +505,10 @@ so no simulation contains it. The second channel makes the per-channel
 loops and the channel select take more than one value, and the two SID bits
 build every SID-indexed block, such as the 64 bank entries of
 ``chw_txq_bank`` and ``chw_txq_page`` and the per-SID refresh state. A
-32-entry build would contain the same lines, but we keep 64 entries
-because the large tests are written for the large build's queues, and the
-two generate in about the same time. The four-channel build generates about
+32-entry build would contain the same lines and build faster, but we keep
+64 entries so that the large tests, whose pass thresholds (the 90% of the
+performance tests, for example) were set on the large build, run on the
+queues they were written for. The four-channel build generates about
 190 MB of C++, which takes too long to compile for CI. The register block
 and the reconfiguration unit also run in four channels in their own
 testbenches, which covers the register decode of channels 2 and 3. The
@@ -519,18 +520,18 @@ compiles it with one job slot per compile job. A unit testbench compiles in
 one job without optimization. The top level compiles in up to four jobs at
 ``-O1``, except for the file that holds the testbench's test sequences.
 Verilator inlines every task of the tests into one coroutine of about
-230,000 lines (18 MB of C++), which gcc cannot split, and at ``-O1`` that
-file alone took over 15 minutes of processor time. It runs very little, so
-every generated file over 8 MB is compiled without optimization and the
-rest of the model keeps ``-O1``. All builds start together and wait for
-their slots, the top-level ones first, and each build runs its tests as
-soon as it is compiled, one slot per test. A build folder is removed once
-its tests have run.
+230,000 lines (18 MB of C++), which gcc cannot split, and in an earlier
+run at ``-O1`` that file alone took 16 minutes of processor time. It runs
+very little, so every generated file over 8 MB is compiled without
+optimization and the rest of the model keeps ``-O1``. All builds start
+together and wait for their slots, the top-level ones first, and each
+build runs its tests as soon as it is compiled, one slot per test. A build
+folder is removed once its tests have run.
 
 The builds pass ``-Wno-IMPURE``. Verilator keeps the training bench's
 toggle count, a function with a ``ref`` argument, as a call and then
-refuses the call's read of a bench variable as unsupported. The generated
-call reads the variable correctly, and the bench checks its own results.
+refuses the call's read of a bench variable as unsupported. The waiver
+lets it through, and the bench's own checks judge the result.
 
 Registers start at zero under Verilator. With random start values the first
 clock edge trips the AXI master's reset check and the channel model, because
@@ -539,8 +540,8 @@ edge, so its output is random until the first clock.
 
 ``dv/coverage/skipped_tests.txt`` names the tests that are left out,
 ``dv/coverage/dropped_files.txt`` the files that the Verilator builds leave
-out (none at present), and ``dv/coverage/exclusions.txt`` the code that is left out of the
-figure, each with its reason. The script refuses an entry without a reason
+out (none at present), and ``dv/coverage/exclusions.txt`` the code that is
+left out of the figure, each with its reason. The script refuses an entry without a reason
 and one that matches nothing.
 
 .. list-table::
@@ -571,6 +572,9 @@ one could not build or run.
      - Outcome
    * - Verilator run of the small top level
      - 163 s of processor time (1,399 s of wall time), 63 MB of C++
+   * - Verilator run of the two-channel top level with two SID bits
+     - 328 s of processor time (3,160 s of wall time), 132 MB of C++, of
+       which 18.5 MB are the file of the test sequences
    * - unit builds, Verilator run and compile
      - ``chw_txq`` with 32 entries 180 s, ``chw_refresh`` without SID bits
        119 s, the small register block 70 s of processor time
