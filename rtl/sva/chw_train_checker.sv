@@ -73,29 +73,32 @@ module chw_train_checker
   assert property (@(posedge clk) disable iff (!rst_n) align_run inside {3'b000, 3'b111});
 
   for (genvar pc = 0; pc < 2; pc++) begin : g_pc
-    // Sampled values come from copies of this PC's elements, because a
-    // $past of an element of an unpacked array stops Verilator
-    logic             refresh_urgent;
-    logic             act_block;
-    logic             rfc_busy;
-    logic             queue_idle;
-    logic             hold;
-    logic       [1:0] issued;
-    logic       [1:0] returned;
-    row_req_t         row_request;
-    col_cand_t        col_cand;
-    phy_delay_t       register_delay;
+    // Previous values of this PC's elements, as $past would give them. A
+    // $past of an element of an unpacked array stops Verilator, and a $past
+    // of a copy local to this block fired falsely there on PC1.
+    logic             urgent_previous;
+    logic             act_block_previous;
+    logic             rfc_busy_previous;
+    logic             idle_previous;
+    logic             hold_previous;
+    logic       [1:0] issued_previous;
+    logic       [1:0] returned_previous;
+    row_req_t         row_request_previous;
+    col_cand_t        col_cand_previous;
+    phy_delay_t       delay_previous;
 
-    assign refresh_urgent = refresh_train_urgent[pc];
-    assign act_block      = refresh_train_act_block[pc];
-    assign rfc_busy       = pack_train_rfc_busy[pc];
-    assign queue_idle     = txq_train_idle[pc];
-    assign hold           = train_txq_hold[pc];
-    assign issued         = reads_issued[pc];
-    assign returned       = reads_returned[pc];
-    assign row_request    = train_pack_row_cand[pc].req;
-    assign col_cand       = train_pack_col_cand[pc];
-    assign register_delay = csr_delay[pc];
+    always_ff @(posedge clk) begin
+      urgent_previous      <= refresh_train_urgent[pc];
+      act_block_previous   <= refresh_train_act_block[pc];
+      rfc_busy_previous    <= pack_train_rfc_busy[pc];
+      idle_previous        <= txq_train_idle[pc];
+      hold_previous        <= train_txq_hold[pc];
+      issued_previous      <= reads_issued[pc];
+      returned_previous    <= reads_returned[pc];
+      row_request_previous <= train_pack_row_cand[pc].req;
+      col_cand_previous    <= train_pack_col_cand[pc];
+      delay_previous       <= csr_delay[pc];
+    end
 
     // Window start and stay
     a_window_start :
@@ -103,17 +106,15 @@ module chw_train_checker
         window_open[pc]
     ) |-> $past(
         pwr_train_state == PSTATE_ACTIVE && cfg_mode == MODE_NORMAL && !recfg_train_block &&
-        !refresh_urgent && !align_busy
-    ))
+        !align_busy
+    ) && !urgent_previous)
     else $error("PC%0d window opened while not allowed", pc);
 
     // Nor while its ACT is held off by RAAMMT or an all-bank tRFC
     a_window_start_act_ready :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         window_open[pc]
-    ) |-> $past(
-        !act_block && !rfc_busy
-    ))
+    ) |-> !act_block_previous && !rfc_busy_previous)
     else $error("PC%0d window opened with its ACT blocked by refresh", pc);
 
     a_window_power_active :
@@ -129,7 +130,8 @@ module chw_train_checker
 
     // The hold ends only after every read of the window returned
     a_release_after_reads :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(hold) |-> $past(returned == issued))
+    assert property (@(posedge clk) disable iff (!rst_n) hold_previous && !train_txq_hold[pc] |->
+        returned_previous == issued_previous)
     else $error("PC%0d hold released with a training read outstanding", pc);
 
     a_reads_bounded :
@@ -164,9 +166,7 @@ module chw_train_checker
     a_codes_after_idle :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         window_apply[pc]
-    ) |-> $past(
-        queue_idle
-    ) && train_txq_hold[pc])
+    ) |-> idle_previous && train_txq_hold[pc])
     else $error("PC%0d sweep codes applied with host bursts in flight", pc);
 
     a_row_grant_candidate :
@@ -180,32 +180,24 @@ module chw_train_checker
     a_row_withdrawn :
     assert property (@(posedge clk) disable iff (!rst_n)
         pack_train_row_grant[pc] |=> !train_pack_row_cand[pc].valid
-        || train_pack_row_cand[pc].req != $past(
-        row_request
-    ));
+        || train_pack_row_cand[pc].req != row_request_previous);
 
     a_col_withdrawn :
     assert property (@(posedge clk) disable iff (!rst_n)
         pack_train_col_grant[pc] |=> !train_pack_col_cand[pc].valid
-        || train_pack_col_cand[pc].req != $past(
-        col_cand.req
-    ));
+        || train_pack_col_cand[pc].req != col_cand_previous.req);
 
     // A candidate left without a grant is offered again unchanged or
     // withdrawn, never swapped for another command
     a_row_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         train_pack_row_cand[pc].valid && !pack_train_row_grant[pc] |=> !train_pack_row_cand[pc].valid
-        || train_pack_row_cand[pc].req == $past(
-        row_request
-    ));
+        || train_pack_row_cand[pc].req == row_request_previous);
 
     a_col_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         train_pack_col_cand[pc].valid && !pack_train_col_grant[pc] |=> !train_pack_col_cand[pc].valid
-        || train_pack_col_cand[pc] == $past(
-        col_cand
-    ));
+        || train_pack_col_cand[pc] == col_cand_previous);
 
     // Window length and gap
     int hold_cycles;
@@ -220,7 +212,7 @@ module chw_train_checker
       end else begin
         hold_cycles <= train_txq_hold[pc] ? hold_cycles + 1 : 0;
         gap_cycles  <= train_txq_hold[pc] ? 0 : gap_cycles + 1;
-        if ($fell(hold)) released <= 1'b1;
+        if (hold_previous && !train_txq_hold[pc]) released <= 1'b1;
       end
     end
 
@@ -230,9 +222,7 @@ module chw_train_checker
     else $error("PC%0d window longer than %0d cycles", pc, cfg_train.length);
 
     a_window_gap :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        hold
-    ) && released |-> gap_cycles >= int'(cfg_train.gap))
+    assert property (@(posedge clk) disable iff (!rst_n) !hold_previous && train_txq_hold[pc] && released |-> gap_cycles >= int'(cfg_train.gap))
     else $error("PC%0d windows %0d cycles apart", pc, gap_cycles);
 
     // PHY codes: the registers outside alignment and windows
@@ -241,9 +231,7 @@ module chw_train_checker
         align_apply
     ) && !$past(
         window_apply[pc]
-    ) |-> train_phy_delay[pc] == $past(
-        register_delay
-    ));
+    ) |-> train_phy_delay[pc] == delay_previous);
 
     a_phy_run_whole :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
