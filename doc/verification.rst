@@ -581,6 +581,18 @@ one could not build or run.
    * - training bench, both sizes, in the first run
      - refused by Verilator (IMPURE), which the waiver above now lets
        through
+   * - training bench in the second run, with the training checker taking
+       ``$past`` of copies local to each PC's block
+     - ``train_eye_example``, ``train_groups`` and ``train_dpar`` failed on
+       PC1 checks of that checker, which pass in the simulator; the checker
+       now keeps the previous values in registers of its own, and with it
+       a Verilator build of the bench outside ``make coverage`` passes
+       ``train_eye_example``, and ``make test TESTS='^train_'`` passes all
+       28 tests of ``train_unit.list``
+   * - training checker with a planted fault in a copy of ``chw_train``
+       (the PHY codes taken from the other PC's registers)
+     - ``a_phy_codes_registers`` fires in the simulator on
+       ``train_eye_example``
    * - ``csr_regs_small`` and ``csr_regs_small_seed7`` in the second run
      - pass, 9 s of processor time each; the first run passed them the
        register table as ``@BUILD@`` unexpanded, which the script now
