@@ -169,13 +169,14 @@ test step's 11,600 s, about 1,100 s for the mutants and 700 s for the proofs
 (their own runs below), and about 700 s for lint and elab. Over eight cores
 that is 1,790 s, close to the 1,916 s it took. The coverage step runs the
 same tests again under Verilator and adds 24 builds. If a test takes about
-as long under Verilator as in the simulator, as the few top-level tests
-timed in both did, its tests take about 12,000 s, and its builds about
-4,000 s (the Verilator runs of the two top levels alone take 163 s and
-328 s, and a unit build 70 to 180 s). That puts a run with coverage at
-about 30,300 s of processor time, or 3,800 s on eight cores. That is near
-the 60-minute limit, and a machine with fewer cores will pass it. Half an hour cannot be
-reached while every test runs in both simulators. The first CI runs with
+as long under Verilator as in the simulator (the one top-level test timed
+in both took less under Verilator), its tests take about 12,000 s, and its
+builds about 4,000 s (the Verilator runs of the two top levels alone take
+163 s and 328 s, and a unit build 70 to 180 s). That puts a run with
+coverage at about 30,300 s of processor time, or 3,800 s on eight cores.
+That is near the 60-minute limit, and a machine with fewer cores will pass
+it. Half an hour cannot be reached while every test runs in both
+simulators. The first CI runs with
 coverage must be timed, and shorter top-level runs where a run's length
 measures no figure are the place to save.
 
