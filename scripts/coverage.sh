@@ -131,7 +131,7 @@ top_jobs=$(( slot_total < 4 ? slot_total : 4 ))
 # split, which alone took over 15 minutes at -O1 and runs very little.
 # Unit testbenches compile without optimization, with one job each.
 compile_model() {
-  local obj=$1 top=$2 tag=$3 file opt=-O0 jobs=1
+  local obj=$1 top=$2 tag=$3 file opt=-O0 jobs=1 big=()
   local wrapper=$obj/coverage.mk
   if [ "$top" = tb_hbmc ]; then
     opt=-O1
@@ -147,10 +147,12 @@ compile_model() {
         echo "$file.o: private OPT_FAST = -O0"
         echo "$file.o: private VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
         echo "$file.o: V${top}__pch.h.slow.gch"
+        big+=("$file.o")
       fi
     done
   } >"$wrapper"
-  SLOT_COUNT=$jobs scripts/slot.sh make -C "$obj" -f coverage.mk -j "$jobs" "$tag"
+  # The large files are the longest compiles, so they are named first
+  SLOT_COUNT=$jobs scripts/slot.sh make -C "$obj" -f coverage.mk -j "$jobs" "${big[@]}" "$tag"
 }
 export -f compile_model
 export top_jobs
