@@ -586,10 +586,14 @@ one could not build or run.
        ``$past`` of copies local to each PC's block
      - ``train_eye_example``, ``train_groups`` and ``train_dpar`` failed on
        PC1 checks of that checker, which pass in the simulator; the checker
-       now keeps the previous values in registers of its own, and with it
-       a Verilator build of the bench outside ``make coverage`` passes
-       ``train_eye_example``, and ``make test TESTS='^train_'`` passes all
-       28 tests of ``train_unit.list``
+       now keeps the previous values in registers of its own. With it a
+       third run, ``make coverage TESTS='^train_'``, built both training
+       benches (131 s and 157 s of processor time) and passed the first
+       four training tests it ran (``train_eye_example`` and its small,
+       ECC-off and write-DBI variants) before this revision was committed,
+       and
+       ``make test TESTS='^train_'`` passes all 28 tests of
+       ``train_unit.list``
    * - training checker with a planted fault in a copy of ``chw_train``
        (the PHY codes taken from the other PC's registers)
      - ``a_phy_codes_registers`` fires in the simulator on
