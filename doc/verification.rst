@@ -168,17 +168,17 @@ all its steps over the core count. The run above used about 14,300 s: the
 test step's 11,600 s, about 1,100 s for the mutants and 700 s for the proofs
 (their own runs below), and about 700 s for lint and elab. Over eight cores
 that is 1,790 s, close to the 1,916 s it took. The coverage step runs the
-same tests again under Verilator and adds 24 builds. If a test takes about
-as long under Verilator as in the simulator (the one top-level test timed
-in both took less under Verilator), its tests take about 12,000 s, and its
-builds about 4,000 s (the Verilator runs of the two top levels alone take
-163 s and 328 s, and a unit build 70 to 180 s). That puts a run with
-coverage at about 30,300 s of processor time, or 3,800 s on eight cores.
-That is near the 60-minute limit, and a machine with fewer cores will pass
-it. Half an hour cannot be reached while every test runs in both
-simulators. The first CI runs with
-coverage must be timed, and shorter top-level runs where a run's length
-measures no figure are the place to save.
+same tests again under Verilator and adds 24 builds. In the coverage run
+below, the two top-level builds took 617 s and 1,043 s of processor time
+and a unit build 70 to 180 s, about 4,300 s in all. Its top-level tests at
+``-O1`` took 1 to 24 s each, and the one top-level test timed in both
+simulators took less under Verilator even without optimization, so we take
+the tests at half the test step's time, about 6,000 s. That puts a run with
+coverage at about 24,600 s of processor time, or 3,100 s on eight cores,
+inside the 60-minute limit, which a machine with fewer cores may pass.
+Half an hour cannot be reached while every test runs in both simulators.
+The first CI runs with coverage must be timed, and shorter top-level runs
+where a run's length measures no figure are the place to save.
 
 Proofs
 ------
@@ -576,6 +576,10 @@ one could not build or run.
    * - Verilator run of the two-channel top level with two SID bits
      - 328 s of processor time (3,160 s of wall time), 132 MB of C++, of
        which 18.5 MB are the file of the test sequences
+   * - top-level builds with their compiles
+     - 617 s (small) and 1,043 s (two channels) of processor time; the
+       first 15 top-level tests that ran (power-state tests of both sizes)
+       passed
    * - unit builds, Verilator run and compile
      - ``chw_txq`` with 32 entries 180 s, ``chw_refresh`` without SID bits
        119 s, the small register block 70 s of processor time

@@ -136,7 +136,7 @@ figure in their log under `build/test/`.
 | one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 39 rows: 33 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26). Row 46 survived the test it was drawn with and is killed by `refresh_raa`, run alone after the CI run | `make mutants` |
 | line and branch coverage of `rtl/` | at least 90% each | not measured on this revision: the coverage run did not end (see the known issues) | `make coverage` |
 | test plan's cover points | each hit at least once | counted by the testbench, not summed over the lists on this revision | `make coverage` |
-| CI run on 8 cores | aimed at 30 minutes, at most 60 | 1,916 s without coverage; with coverage an estimate of about 3,800 s from processor times, not measured | `.ci/run` |
+| CI run on 8 cores | aimed at 30 minutes, at most 60 | 1,916 s without coverage; with coverage an estimate of about 3,100 s from processor times, not measured | `.ci/run` |
 
 ## Known issues
 
@@ -168,8 +168,8 @@ a test or a review.
 - `make coverage` has not run to its end on this revision, so no line,
   branch or cover-point figure of it exists and the cover points that no
   test reaches are not listed with reasons. CI now runs it, and its run time
-  with coverage is an estimate of about 3,800 s on eight cores, near the
-  60-minute limit, because no CI run with coverage has been timed. A run on
+  with coverage is an estimate of about 3,100 s on eight cores, because no
+  CI run with coverage has been timed. A run on
   the shared 8-core machine at a load of 50 to 77 got about a tenth of a
   core per job slot and was still building when this revision was
   committed.
