@@ -102,6 +102,10 @@ run_one() {
     echo "PASS $name"
   elif [ $expect_fail -eq 1 ] && [ $rc -ne 124 ] && [ -s "$dat" ]; then
     echo "XFAIL $name (known issue, log $log)"
+  elif [ $expect_fail -eq 1 ] && [ $rc -ne 124 ]; then
+    # A known failure that stops at the assertion error limit writes no
+    # counts, so it fails as listed and adds nothing to the figure
+    echo "XFAIL $name (known issue, stopped without coverage data, log $log)"
   else
     rm -f "$dat"
     echo "FAIL $name (exit $rc, log $log)"
@@ -129,13 +133,17 @@ top_jobs=$(( slot_total < 4 ? slot_total : 4 ))
 # with the precompiled header of the slow files, built with the same flags.
 # Those hold the testbench's test sequences as one coroutine that gcc cannot
 # split, which alone took over 15 minutes at -O1 and runs very little.
-# Unit testbenches compile without optimization, with one job each.
+# Unit testbenches compile without optimization, with one job each, except
+# the training, queue and slot-packer benches, whose random and sweep tests
+# run for minutes each without it and pay for the slower compile many times.
 compile_model() {
   local obj=$1 top=$2 tag=$3 file opt=-O0 jobs=1 big=()
   local wrapper=$obj/coverage.mk
   if [ "$top" = tb_hbmc ]; then
     opt=-O1
     jobs=$top_jobs
+  elif [[ $top == tb_train || $top == tb_slot_pack || $top == chw_txq_tb_* ]]; then
+    opt=-O1
   fi
   {
     echo "include V$top.mk"
