@@ -181,46 +181,47 @@ test pays only for its own run. A large top-level build takes about 30 s of
 processor time to compile and a small one about 5 s.
 
 CI aims at 30 minutes on eight cores and must stay under 60. One run of
-``.ci/run`` on a fresh clone, on an 8-core machine that was otherwise nearly
-idle, took 1,916 s in all. The clone was of a revision before the last merges
-(the deskew tests with DBI on, the RAAMMT known failures and the test that now
-kills mutant row 46), so its test and mutant steps failed on exactly those
-twelve tests and that row; each was then run alone on the final revision.
+``.ci/run`` with all six steps, on a fresh clone of revision ``badf047`` on
+an 8-core machine that was otherwise idle, took over 95 minutes: the
+slowest steps ended as follows, and coverage was still running one command
+random test when the other steps had ended. Every step but coverage passed
+(528 tests passed and the one known failure failed as listed).
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time in that run
+     - Processor time
    * - ``test``
-     - 1,916 s for 495 tests; the 26 builds and their first tests took 222 s
+     - 5,658 s for 529 tests
+     - 13,141 s
    * - ``mutants``
-     - 1,426 s for 39 rows with the eqy proofs of the survivors
-   * - ``lint``
-     - 698 s
+     - 3,629 s for 41 rows with the eqy proofs of the survivors
+     - not summed
    * - ``formal``
-     - 383 s for 15 tasks
+     - 2,548 s for 20 tasks
+     - 1,878 s
+   * - ``lint``
+     - 450 s
+     - not summed
    * - ``elab``
-     - 23 s
+     - 17 s
+     - not summed
+   * - ``coverage``
+     - over 95 minutes, not ended
+     - about 4,700 s of builds and over 13,000 s of tests
 
-That run had no coverage step, and coverage has not yet run to its end on
-this revision (see Coverage), so the time of a run with it is an estimate.
-Because the steps share the slots, a run takes about the processor time of
-all its steps over the core count. The run above used about 14,300 s: the
-test step's 11,600 s, about 1,100 s for the mutants and 700 s for the proofs
-(their own runs below), and about 700 s for lint and elab. Over eight cores
-that is 1,790 s, close to the 1,916 s it took. The coverage step runs the
-same tests again under Verilator and adds 24 builds. In the coverage run
-below, the two top-level builds took 617 s and 1,043 s of processor time
-and a unit build 70 to 180 s, about 4,300 s in all. Its top-level tests at
-``-O1`` took 1 to 24 s each, and the one top-level test timed in both
-simulators took less under Verilator even without optimization, so we take
-the tests at half the test step's time, about 6,000 s. That puts a run with
-coverage at about 24,600 s of processor time, or 3,100 s on eight cores,
-inside the 60-minute limit, which a machine with fewer cores may pass.
-Half an hour cannot be reached while every test runs in both simulators.
-The first CI runs with coverage must be timed, and shorter top-level runs
-where a run's length measures no figure are the place to save.
+Because the steps share the job slots, coverage took most of them at first
+and the other steps' wall times above are mostly waiting. A run takes about
+the processor time of all its steps over the core count, and coverage more
+than doubled it, mostly in three unit benches compiled without optimization
+(the training bench's tests took 100 to 320 s each, against a few seconds
+in the simulator), which now compile at ``-O1``; no full run has timed that
+yet. CI therefore runs without the coverage step, which it
+reports as skipped. Its other steps use about 17,500 s of processor time,
+which is about 37 minutes on eight cores. That figure is an estimate from
+the run above, not a timed run. ``make coverage`` runs outside CI.
 
 Proofs
 ------
@@ -648,7 +649,9 @@ or runs past 30 minutes (``COVERAGE_TIME_LIMIT``), the coverage data or a
 report line cannot be read, a module of ``rtl/`` outside the checkers was
 in no build, a planned cover point was never hit without a reason, or the
 total of lines or of branches is below 90%. A test marked ``xfail`` that
-fails as expected still counts.
+fails as expected still counts, and one that stops at Verilator's limit of
+assertion errors, which writes no counts, fails as listed and adds nothing
+to the figure.
 
 A line is a line that Verilator instruments, which leaves out declarations
 and unconditional continuous assignments. A branch is one arm of an ``if``,
@@ -680,7 +683,9 @@ every unit testbench runs in the sizes that its list names.
 
 Verilator only generates the C++ of a build, in one job slot, and make then
 compiles it with one job slot per compile job. A unit testbench compiles in
-one job without optimization. The top level compiles in up to four jobs at
+one job without optimization, except the training, queue and slot-packer
+benches, whose random and sweep tests ran for minutes each that way and
+which therefore compile at ``-O1``. The top level compiles in up to four jobs at
 ``-O1``, except for the file that holds the testbench's test sequences.
 Verilator inlines every task of the tests into one coroutine of about
 230,000 lines (18 MB of C++), which gcc cannot split, and in an earlier
@@ -720,57 +725,68 @@ and one that matches nothing.
 Results
 ~~~~~~~
 
-No coverage figure of this revision exists, because ``make coverage`` has
-not run to its end on it. One run of ``make coverage COVERAGE_JOBS=3`` was
-started on an 8-core machine that other work kept at a load of 50 to 77,
-where each of its three slots got about a tenth of a core. The parts of it
-that ended are below, with a second run of
-``make coverage TESTS='^(train_|csr_regs)'`` for the benches that the first
-one could not build or run.
+The coverage step of the CI run above (revision ``badf047``) gives these
+figures. Of its 431 runs, 419 passed and wrote their counts, 11 failed and
+one command random test had not ended after 23 minutes of processor time,
+so the figures below merge the counts of the 419 runs that passed. The 11
+failures are ``sched_conflict_refpb_refi_large``, a known failure that
+stops at Verilator's limit of assertion errors and writes no counts, and
+ten runs of ``top_refresh_modes_*`` and ``top_refi_change_*``, which pass in
+the simulator. Under Verilator the controller sends 6 REFpb and 3 MRS more
+early in those runs than under the simulator, and their round check counts
+those REFpb as repeated banks. The channel model saw no violation, and the
+cause has not been found.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
-     - Outcome
-   * - Verilator run of the small top level
-     - 163 s of processor time (1,399 s of wall time), 63 MB of C++
-   * - Verilator run of the two-channel top level with two SID bits
-     - 328 s of processor time (3,160 s of wall time), 132 MB of C++, of
-       which 18.5 MB are the file of the test sequences
-   * - top-level builds with their compiles
-     - 617 s (small) and 1,043 s (two channels) of processor time; the
-       first 15 top-level tests that ran (power-state tests of both sizes)
-       passed
-   * - unit builds, Verilator run and compile
-     - ``chw_txq`` with 32 entries 180 s, ``chw_refresh`` without SID bits
-       119 s, the small register block 70 s of processor time
-   * - training bench, both sizes, in the first run
-     - refused by Verilator (IMPURE), which the waiver above now lets
-       through
-   * - training bench in the second run, with the training checker taking
-       ``$past`` of copies local to each PC's block
-     - ``train_eye_example``, ``train_groups`` and ``train_dpar`` failed on
-       PC1 checks of that checker, which pass in the simulator; the checker
-       now keeps the previous values in registers of its own. With it a
-       third run, ``make coverage TESTS='^train_'``, built both training
-       benches (131 s and 157 s of processor time) and passed the first
-       four training tests it ran (``train_eye_example`` and its small,
-       ECC-off and write-DBI variants) before this revision was committed,
-       and
-       ``make test TESTS='^train_'`` passes all 28 tests of
-       ``train_unit.list``
-   * - training checker with a planted fault in a copy of ``chw_train``
-       (the PHY codes taken from the other PC's registers)
-     - ``a_phy_codes_registers`` fires in the simulator on
-       ``train_eye_example``
-   * - ``csr_regs_small`` and ``csr_regs_small_seed7`` in the second run
-     - pass, 9 s of processor time each; the first run passed them the
-       register table as ``@BUILD@`` unexpanded, which the script now
-       expands as the test runner does
+   * - Unit
+     - Lines
+     - Branches
+   * - ``axi``
+     - 100.0% (543 of 543)
+     - 99.8% (507 of 508)
+   * - ``cmd``
+     - 100.0% (982 of 982)
+     - 99.6% (541 of 543)
+   * - ``csr``
+     - 100.0% (554 of 554)
+     - 100.0% (512 of 512)
+   * - ``dp``
+     - 100.0% (466 of 466)
+     - 99.7% (320 of 321)
+   * - ``lib``
+     - 100.0% (111 of 111)
+     - 100.0% (69 of 69)
+   * - ``pwr``
+     - 99.3% (137 of 138)
+     - 99.3% (147 of 148)
+   * - ``recfg``
+     - 100.0% (246 of 246)
+     - 100.0% (250 of 250)
+   * - ``refresh``
+     - 100.0% (210 of 210)
+     - 99.5% (190 of 191)
+   * - ``top``
+     - 100.0% (8 of 8)
+     - 100.0% (7 of 7)
+   * - ``train``
+     - 97.1% (475 of 489)
+     - 95.6% (521 of 545)
+   * - ``txq``
+     - 100.0% (782 of 782)
+     - 100.0% (525 of 525)
+   * - total
+     - 99.7% (4,514 of 4,529)
+     - 99.2% (3,589 of 3,619)
 
-The figure in the README from before the training and power-state units
-were merged is withdrawn.
+Of the 169 cover points, 139 were hit and 28 are listed in
+``dv/coverage/uncovered_points.txt``. The check still fails on three
+pairings, because Verilator's random sequences differ from the simulator's:
+``pair_CMD_ACT+PREPB_same_pc`` and ``pair_CMD_PREAB+PREPB_other_pc``, which
+the simulator runs hit, were not hit, and ``pair_CMD_PREPB+PREAB_other_pc``,
+which no simulator run reached, was hit. So ``make coverage`` fails on this
+revision although both figures pass.
 
 Cover points
 ------------
@@ -1190,8 +1206,9 @@ checked cycles, with every control output unknown except ``pready``.
 Not run yet
 -----------
 
-The SVA forms of the proof properties do not run in simulation, and no
-cover point is counted, as described above.
+The SVA forms of the proof properties run in every top-level test, because
+``dv/tb/files.f`` binds them to the refresh and slot-packing units, but not
+in the unit testbenches of other units.
 
 No whole build has been laid out, and no unit at the large build's parameters.
 The routed netlists have not been simulated, and no simulation used delays

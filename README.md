@@ -110,9 +110,11 @@ What is built and runs at the top level in both builds:
 | `make pnr` | layout of each unit of the small build at both corners, equivalence of each routed netlist, and the gate-level tests (`make pnr-UNIT`, `make gatelevel`); outside CI, see `doc/verification.rst` |
 
 CI runs `.ci/run`, which installs what it needs and runs lint, test, elab,
-coverage, formal and mutants side by side in one job slot per core, printing
-each step's wall time. The tools behind these targets and their versions are
-in `tools/README.rst`.
+formal and mutants side by side in one job slot per core, printing each
+step's wall time. It skips coverage and says so: `make coverage` runs every
+test a second time under Verilator, and one run of all six steps together
+took over 95 minutes on eight cores (see the known issues). The tools behind
+these targets and their versions are in `tools/README.rst`.
 
 ## Measured results
 
@@ -127,18 +129,18 @@ figure in their log under `build/test/`.
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
 | read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (1,053 cycles large, 436 small, AR to last beat, standard set, AGE_CAP 64) | 592 and 598 cycles (large, seeds 1 and 2), 190 and 184 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Both measured on this revision before the reconfiguration commit wait and the REFpb fallback were merged | `make synth` |
-| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` meets it by 10 ps, `chw_slot_pack` misses by 165 ps with the specification's crossing budgets on its crossing ports, and by 41 ps at the small build's parameters, there on its busy flags only | `make synth-units` |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | on an earlier revision of this release (before the reconfiguration commit wait, the REFpb fallback and the later queue, refresh and grant-stage changes): small build (456k cells) met with 1 ps to spare by the synthesis estimate of the layout; large build (3.64M cells) missed by 286 ps. Not run again on this revision | `make synth` |
+| clock, units alone | as above | see the synthesis table of `doc/verification.rst`; `chw_txq` (64 entries, two SID bits) meets it by 4 ps and `chw_refresh` by 17 ps; `chw_slot_pack` misses by 165 ps with the specification's crossing budgets on its crossing ports, and by 41 ps at the small build's parameters, there on its busy flags only | `make synth-units` |
 | power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 93% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 29 cycles from power-down, 153 to 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS=top_pwr` |
-| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | on the RTL before this revision's timing work: met by 7 units (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`), worst WC setup slack 58.3 ps, worst BC hold slack 3.4 ps. On this revision: `chw_slot_pack` misses setup at WC by 103.1 ps on its three busy flags only (every grant path meets), `chw_axi_port` meets setup (53.8 ps at WC) and misses hold at BC by 2.1 ps on one path; `chw_txq` not laid out | `make pnr-UNIT` |
-| routed netlists against the RTL | proved equal | the 9 routed units above proved | `make pnr-UNIT` |
-| gate level, small build (448,549 cells) | one top-level test passes; reset from x leaves every control output known | `random` and the reset-from-x test pass, on the RTL before this revision's timing work | `make gatelevel` |
+| layout of the small build's units, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack | met by 8 units on revision 269cdaf (`chw_refresh`, `chw_recfg`, `chw_csr`, `chw_pwr`, `chw_train`, `chw_wdp`, `chw_rdp`, `chw_txq`), each on its first layout, worst WC setup slack 44.5 ps (`chw_txq`), worst BC hold slack 3.4 ps (`chw_rdp`). On revision a46073f `chw_slot_pack` misses setup at WC by 103.1 ps on its three busy flags only (every grant path meets) and `chw_axi_port` misses hold at BC by 2.1 ps on one path (setup met, 53.8 ps at WC). Every net routed and no router DRC violation in all ten. The queue, refresh, training and power units changed after their layouts (see the known issues) | `make pnr-UNIT` |
+| routed netlists against the RTL | proved equal | all ten routed units above proved, each against the RTL it was laid out from, `chw_train` with the x of its RTL left free | `make pnr-UNIT` |
+| gate level, small build (457,012 cells, revision 269cdaf) | one top-level test passes; reset from x leaves every control output known | `random` (11,887 cycles, 442,564 bytes compared, no channel model violation), `init` and the reset-from-x test pass | `make gatelevel` |
 | ordering and grant-stage models | no error | 11,553, 170 and 146 states, no error | `make model` |
-| proofs at small sizes | refresh and slot-packing invariants | 15 tasks pass: 6 unbounded proofs by PDR, 9 bounded at depths 8 to 60 cycles (`dv/formal/*/README.rst`). After the fallback and tREFI-change tasks were added, all 18 refresh tasks pass (4 more bounded at depths 36 and 48, and a cover task), run with the refresh folder alone in 1,387 s of processor time | `make formal` |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 39 rows: 33 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26). Row 46 survived the test it was drawn with and is killed by `refresh_raa`, run alone after the CI run | `make mutants` |
-| line and branch coverage of `rtl/` | at least 90% each | not measured on this revision: the coverage run did not end (see the known issues) | `make coverage` |
-| test plan's cover points | each hit at least once | counted by the testbench, not summed over the lists on this revision | `make coverage` |
+| proofs at small sizes | refresh and slot-packing invariants | 20 tasks pass: 5 unbounded proofs by PDR, 14 bounded at depths 8 to 60 cycles, and one cover task that reaches the REFpb fallback (`dv/formal/*/README.rst`), 1,878 s of processor time | `make formal` |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 41 rows: 35 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26) | `make mutants` |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,514 of 4,529) and 99.2% of branches (3,589 of 3,619) over the 419 runs that passed, in the run described in the known issues; lowest unit the training engine, 97.1% and 95.6% | `make coverage` |
+| test plan's cover points | each hit at least once, or listed with a reason | 139 of 169 hit and 28 listed with reasons; `pair_CMD_ACT+PREPB_same_pc` and `pair_CMD_PREAB+PREPB_other_pc`, which the simulator runs hit, were not hit under Verilator, and `pair_CMD_PREPB+PREAB_other_pc`, listed as unreached, was hit there | `make coverage` |
 | CI run on 8 cores | aimed at 30 minutes, at most 60 | 1,916 s without coverage; with coverage an estimate of about 3,100 s from processor times, not measured | `.ci/run` |
 
 ## Known issues
@@ -147,65 +149,81 @@ Each line is a check that is unmet, a test that fails, or a weakness found by
 a test or a review.
 
 - The large build misses 480 MHz at the slow corner in synthesis by 286 ps
-  (3.64M cells), after three rounds of RTL work, the last of which moved the
-  grant stage onto registered expiry masks and took the grants out of every
-  source's search. The failing paths are the queue's ACT choice (the read
+  (3.64M cells, on an earlier revision of this release), after three rounds
+  of RTL work. The failing paths are the queue's ACT choice (the read
   queue's entries through the age matrix into the row candidate, -706 ps
   before repair with 64-entry queues), the issue window's refill from the
   scheduling registers (-234 ps by the layout estimate), and the APB address
   into the register block's setup word and error counters (-59 ps). The small
-  build meets the clock by 1 ps by the same estimate, with -290 ps before
-  repair on the AXI read side's ring head. `chw_slot_pack` alone, with the
-  specification's crossing budgets on its candidate and grant ports, misses
-  by 165 ps at the large build's parameters (`cfg_timing` into the timer
-  table, the busy flags, and the 64-to-1 bank select into the training row
-  grant) and by 41 ps at the small build's (the busy flags only). Neither
-  build has been synthesized after the reconfiguration commit wait and the
-  REFpb fallback were merged.
+  build met the clock by 1 ps by the same estimate. Neither build has been
+  synthesized on this revision.
 - The layout of `chw_slot_pack` misses setup at WC by 103.1 ps on its three
-  busy flags (`pack_chan_busy`, `pack_train_rfc_busy`) alone. Each leaves
-  from a register, but the clock tree reaches it 168 ps after the clock port,
-  so it cannot be at the port by the 200 ps of the specification's table of
-  combinational crossings as the constraints count it, from the clock port.
-  Counted from the clock at the registers, which the reading units share, it
-  meets by about 65 ps. The table does not say which edge it means.
+  busy flags (`pack_chan_busy`, `pack_train_rfc_busy`) alone, after three
+  layouts (two on the older RTL, one on this grant stage). Each flag leaves
+  from a register, but the clock tree reaches it 168 ps after the clock
+  port, so it cannot be at the port by the 200 ps of the specification's
+  table of combinational crossings as the constraints count it, from the
+  clock port. Counted from the clock at the registers, which the reading
+  units share, it meets by about 65 ps. At the large build's parameters the
+  unit misses by 165 ps in synthesis (`cfg_timing` into the timer table and
+  the 64-to-1 bank select into the training row grant).
+- The layout of `chw_axi_port` misses hold at BC by 2.1 ps on one path,
+  because the second hold repair stopped at its buffer limit after the
+  registered address map added a hold-critical path for every map bit. A run
+  with a higher limit was not made. It met setup in its third layout.
+- The unit layouts of the grant sources (`chw_txq`, `chw_refresh`,
+  `chw_recfg`, `chw_train`, `chw_pwr`) take the grant inputs at the common
+  800 ps input budget, while the specification's table of combinational
+  crossings has the grants arrive by 1300 ps, so their paths from a grant to
+  a register are not timed at the specification's budget. The layouts of
+  `chw_txq`, `chw_refresh`, `chw_train` and `chw_pwr` were made on revision
+  269cdaf, before this revision's changes to the queue's issue window and
+  bypass hold, the tREFI commit rule and the registered training and power
+  candidates; their proofs of equivalence hold for that revision.
 - Layout runs only unit by unit on the small build's parameters, never on a
-  whole build. Except for `chw_slot_pack` and `chw_axi_port`, it was last
-  run on the RTL before this revision's timing work, so the other units'
-  results are out of date, and `chw_txq` has never been laid out. The
-  layout of `chw_axi_port` misses hold at BC by 2.1 ps on one path, because
-  the second hold repair stopped at its buffer limit after the registered
-  address map added a hold-critical path for every map bit; a run with a
-  higher limit was not made. The constraints'
-  60 ps clock uncertainty also applies to hold, so at the fast corner hold
-  repair nearly doubles the cells of some units (`chw_csr` grows from 9,267
-  cells to 18,141).
-- `make coverage` has not run to its end on this revision, so no line,
-  branch or cover-point figure of it exists and the cover points that no
-  test reaches are not listed with reasons. CI now runs it, and its run time
-  with coverage is an estimate of about 3,100 s on eight cores, because no
-  CI run with coverage has been timed. A run on
-  the shared 8-core machine at a load of 50 to 77 got about a tenth of a
-  core per job slot and was still building when this revision was
-  committed.
-- `sched_conflict_refpb_large` and `sched_conflict_refpb_refi_large` fail
-  (marked xfail). Their bound on a read that conflicts with a row-hit stream
-  under urgent REFpb is derived independently from the scheduling and
-  refresh rules and is about a third of the specification's (267 cycles
-  against 775 in the large build), because it counts only the read's own
-  PC's refresh. The read waits about 600 cycles (744 at tREFI 1,500 CK),
-  since the other PC's urgent REFpb takes the row half-slots in which
-  tRREFD lets the read's ACT go. The specification's bound does not cover a
-  write batch, REFab urgency, a refresh backlog or an ARFM change.
+  whole build. The constraints' 60 ps clock uncertainty also applies to
+  hold, so at the fast corner hold repair roughly doubles some units
+  (`chw_csr` from 9,376 to 17,856 cells, `chw_train` from 10,254 to 23,140).
+- CI does not run `make coverage`. With it, one run of `.ci/run` on a fresh
+  clone took over 95 minutes on eight cores, past the hour that CI may take:
+  the test step alone used 13,141 s of processor time in the simulator, and
+  coverage runs every test again under Verilator, with 4,700 s of builds and
+  over 13,000 s of tests, most of it in the training, queue and slot-packer
+  unit benches, which that run compiled without optimization (they now
+  compile at `-O1`, which no full run has timed yet). Without coverage the
+  steps use about 17,500 s of processor time, about 37 minutes on eight
+  cores (an estimate from the processor times of that run).
+- Under Verilator, `top_refresh_modes_*` and every `top_refi_change_*` test
+  fail their own REFpb round check, which passes in the simulator. The
+  controller sends 6 REFpb and 3 MRS more early in the run than under the
+  simulator, and the test counts those REFpb as repeated banks of a round;
+  the channel model saw no violation. The cause is not known, so those
+  runs add to the coverage failures below.
+- `make coverage` fails on this revision, although its figures pass: in the
+  one run (as a step of the CI run above), 11 of its 431 runs failed (the 10
+  refresh-round runs above and `sched_conflict_refpb_refi_large`, a known
+  failure that stops at Verilator's assertion limit without writing its
+  counts), one command random test had not ended after 23 minutes of
+  processor time when the figures were taken from the other runs' data, and
+  the cover-point check fails on three pairings, because Verilator's random
+  sequences differ from the simulator's (see the results table).
+- `sched_conflict_refpb_refi_large` fails (marked xfail). At tREFI 1,500 CK
+  in the large build the urgent REFpb rounds of one tREFI charge take about
+  767 cycles, longer than tREFI itself (500 cycles), so the scheduling and
+  refresh rules give no bound on a read that conflicts with a row-hit stream,
+  and the test's check fails. The read waits about 740 cycles. The
+  specification's bound covers only a debt at the urgency level with no
+  tREFI charge in the wait, and not a write batch, REFab urgency, a refresh
+  backlog or an ARFM change.
 - On a device that ignores RFM, the ACT that takes a bank to RAAMMT makes
   refresh hold every bank of the PC for a REFab two cycles later, before
   tRCD lets the request of that ACT be picked. The row is closed unused, and
   at RAADEC 1 this repeats, one REFab and one tRFCab per ACT, until no REFab
-  can be pulled in. A read to such a bank then waits well past the
+  can be pulled in. A read to such a bank then waits about 1,600 cycles
+  (seen with a probe, not measured by a make target), past the
   specification's bound for the oldest aged request, which does not cover
-  RAA relief, and the PC cannot activate during each tRFCab. The queue
-  checker stops its count at RAAMMT and in tRFCab, so it passes
-  `top_grant_raammt_norfm_*`.
+  RAA relief. The queue checker stops its count at RAAMMT and in tRFCab, so
+  `top_grant_raammt_norfm_*` pass.
 - The refresh limits are guaranteed only for a tREFI of at least the REFab
   latency that the specification gives (457 CK with the standard set) and
   for updates whose sequence after the idle report is shorter than one
@@ -213,21 +231,28 @@ a test or a review.
   the only report of a limit passed. The fallback and tREFI-change proofs
   start from a preload at a 6 CK tREFI rather than from reset, cover about
   two tREFI after it and only changes between 36 and 60 CK. The channel
-  model takes a new tREFI when the test writes the timing set, up to one
-  update before the controller's commit.
+  model takes a new tREFI a few cycles after the controller's commit, and
+  payments that leave its rolling window in that gap are dropped.
+- After a rise of tREFI, the rolling window of "at most 9 in one tREFI"
+  keeps out payments that had left it at the shorter tREFI (design review,
+  row R7). A stricter reading that counts them against the new tREFI is
+  not checked.
 - In REFpb mode, traffic that arrives between a refresh wake and its first
   catch-up REFab meets a debt that is already urgent, so urgent REFpb rounds
   run under that traffic.
+- During a power-down entry a PC's idle-close PREpb can follow the entry's
+  PREab by 3 CK, to a bank that is already closed. This is legal and costs a
+  row slot.
 - The WDQS-to-CK alignment from a Late start code trains one CK of codes
   above LOW, so HIGH must lie at least one CK plus one STEP above LOW. With
   DBI on, T0 and T1 train only where T2 has a passing pair (T3 and T4 with
   T5), a held group without a pair stays at its start codes, and the DBI
   settings are taken at the start of a sweep.
 - Mutant rows 8 and 26 are waived with their reasons in
-  `dv/mutants/waivers.tsv`; rows 4, 15, 40 and 43 survive their tests and are
-  proved equivalent by eqy. Row 26 was tried again: the invariant its
+  `dv/mutants/waivers.tsv`. Row 26 was tried again: the invariant its
   waiver rests on is now asserted in the queue checker and the mutant passes
-  a power-down test, but no eqy proof was made, so it stays waived.
+  a power-down test, but no eqy proof was made, because the fault also
+  changes the page state of every queued entry.
 - A partial write to memory that was never written and not filled answers
   SLVERR when the old word is uncorrectable, which is most of the time for
   random power-up content; software must enable the initialization fill or
