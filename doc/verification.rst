@@ -163,17 +163,18 @@ MRS while a queue is busy, and commit only with the data paths idle.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the flow needs and then starts six make targets
-side by side: ``coverage``, ``test``, ``mutants``, ``formal``, ``lint`` and
-``elab``. The steps share one job slot per core (``scripts/slot.sh``).
-Every simulation, Verilator run, compile job and proof task takes a slot,
-so the steps together keep to the core count, and a step that runs out of
-work leaves its cores to the others. A compile of the top level for
-coverage takes up to four slots at once, which it gathers one by one under
-a lock, so that two such compiles never each hold part of what the other
-waits for. Lint and elab are single processes and run outside the slots. Each step writes ``build/ci/STEP.log``,
-and the run prints the wall time of every step and of the whole. A step fails
-on any failed, crashed, timed-out or unparsed check.
+``.ci/run`` installs what the flow needs and then starts five make targets
+side by side: ``test``, ``mutants``, ``formal``, ``lint`` and ``elab``. It
+prints that it skips ``coverage``, for the reason given below. The steps
+share one job slot per core (``scripts/slot.sh``). Every simulation,
+Verilator run, compile job and proof task takes a slot, so the steps
+together keep to the core count, and a step that runs out of work leaves
+its cores to the others. A compile of the top level for coverage takes up
+to four slots at once, which it gathers one by one under a lock, so that two
+such compiles never each hold part of what the other waits for. Lint and
+elab are single processes and run outside the slots. Each step writes
+``build/ci/STEP.log``, and the run prints the wall time of every step and of
+the whole. A step fails on any failed, crashed, timed-out or unparsed check.
 
 The test runner compiles each file list, top and parameter set once and
 starts the other tests of that build from a copy of its compiled image, so a
