@@ -141,7 +141,7 @@ figure in their log under `build/test/`.
 | one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 41 rows: 35 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26) | `make mutants` |
 | line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,514 of 4,529) and 99.2% of branches (3,589 of 3,619) over the 419 runs that passed, in the run described in the known issues; lowest unit the training engine, 97.1% and 95.6% | `make coverage` |
 | test plan's cover points | each hit at least once, or listed with a reason | 139 of 169 hit and 28 listed with reasons; `pair_CMD_ACT+PREPB_same_pc` and `pair_CMD_PREAB+PREPB_other_pc`, which the simulator runs hit, were not hit under Verilator, and `pair_CMD_PREPB+PREAB_other_pc`, listed as unreached, was hit there | `make coverage` |
-| CI run on 8 cores | aimed at 30 minutes, at most 60 | 1,916 s without coverage; with coverage an estimate of about 3,100 s from processor times, not measured | `.ci/run` |
+| CI run on 8 cores | aimed at 30 minutes, at most 60 | with coverage over 95 minutes (revision badf047, stopped with one coverage test left); without coverage about 37 minutes, estimated from that run's processor times | `.ci/run` |
 
 ## Known issues
 
