@@ -220,9 +220,9 @@ than doubled it, mostly in three unit benches compiled without optimization
 (the training bench's tests took 100 to 320 s each, against a few seconds
 in the simulator), which now compile at ``-O1``; no full run has timed that
 yet. CI therefore runs without the coverage step, which it
-reports as skipped. Its other steps use about 17,500 s of processor time,
-which is about 37 minutes on eight cores. That figure is an estimate from
-the run above, not a timed run. ``make coverage`` runs outside CI.
+reports as skipped. One run of ``.ci/run`` without coverage on a fresh
+clone of the final revision, on the same idle machine, passed every step in
+2,232 s (37 minutes). ``make coverage`` runs outside CI.
 
 Proofs
 ------

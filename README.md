@@ -141,7 +141,7 @@ figure in their log under `build/test/`.
 | one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 41 rows: 35 killed, 4 proved equivalent by eqy (rows 4, 15, 40, 43), 2 waived (rows 8, 26) | `make mutants` |
 | line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,514 of 4,529) and 99.2% of branches (3,589 of 3,619) over the 419 runs that passed, in the run described in the known issues; lowest unit the training engine, 97.1% and 95.6% | `make coverage` |
 | test plan's cover points | each hit at least once, or listed with a reason | 139 of 169 hit and 28 listed with reasons; `pair_CMD_ACT+PREPB_same_pc` and `pair_CMD_PREAB+PREPB_other_pc`, which the simulator runs hit, were not hit under Verilator, and `pair_CMD_PREPB+PREAB_other_pc`, listed as unreached, was hit there | `make coverage` |
-| CI run on 8 cores | aimed at 30 minutes, at most 60 | with coverage over 95 minutes (revision badf047, stopped with one coverage test left); without coverage about 37 minutes, estimated from that run's processor times | `.ci/run` |
+| CI run on 8 cores | aimed at 30 minutes, at most 60 | 2,232 s (37 minutes) without coverage on a fresh clone of this revision, every step passed; with coverage over 95 minutes (revision badf047, stopped with one coverage test left) | `.ci/run` |
 
 ## Known issues
 
@@ -191,8 +191,8 @@ a test or a review.
   over 13,000 s of tests, most of it in the training, queue and slot-packer
   unit benches, which that run compiled without optimization (they now
   compile at `-O1`, which no full run has timed yet). Without coverage the
-  steps use about 17,500 s of processor time, about 37 minutes on eight
-  cores (an estimate from the processor times of that run).
+  steps took 2,232 s (37 minutes) on eight cores in one run of this
+  revision.
 - Under Verilator, `top_refresh_modes_*` and every `top_refi_change_*` test
   fail their own REFpb round check, which passes in the simulator. The
   controller sends 6 REFpb and 3 MRS more early in the run than under the
