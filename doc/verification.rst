@@ -1716,7 +1716,59 @@ after it that every control output is known: the AXI valids and readies,
 ``pready``, ``irq``, ``phy_reset_n``, the whole PHY command, and the write
 valids, read enables and WDQS run bits of every PC. The queue probe of the
 performance tests reads signals inside the RTL, so it is left out under
-``CHW_GATE_LEVEL`` and its figures read zero there.
+``CHW_GATE_LEVEL`` and its figures read zero there. Setting
+``GATELEVEL_NETLIST`` to a netlist that synthesis has already written, such
+as the one in the synthesis folder of ``make pnr-small-build``, skips the
+synthesis step.
+
+On revision 9b24cf7 we took the netlist of ``make pnr-small-build``, with
+472,773 cells (84,160 of them registers) and 68 fakeregfile_32x46 macros.
+``make gatelevel GATELEVEL_NETLIST=...`` ran on it three times, with
+``GATELEVEL_TEST`` set to ``random``, ``refresh_modes`` and
+``pwr_self_refresh``, and every run also ran ``tb_xstart``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Verdict
+     - Simulated cycles
+     - Wall time
+     - Peak memory
+   * - ``random``
+     - pass, 411,978 bytes compared, no channel model violation
+     - 12,476
+     - 88 s
+     - 2.4 GB
+   * - ``refresh_modes``
+     - pass, 261,184 bytes compared, no channel model violation
+     - 15,281
+     - 89 s
+     - 2.3 GB
+   * - ``pwr_self_refresh``
+     - pass, 1,856 bytes compared, no channel model violation
+     - 4,696
+     - 34 s
+     - 1.8 GB
+   * - ``tb_xstart``, in each of the three runs
+     - pass
+     - 216
+     - 13 s to 15 s
+     - 1.7 GB
+
+The wall time runs from the start of the simulator, compile included, to
+its exit, on a machine whose load average was 44 to 55 on 8 cores at the
+time. A first run of ``random`` on the same netlist under less load took
+47 s. The peak memory is the sum over the simulator's processes of each
+test, sampled every half second. Each of the three ``tb_hbmc`` tests
+printed the same cycle count, command counts, bytes compared and cover
+counts as its RTL run (``make test
+TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
+
+To make sure that the netlist is what runs, a copy of it in which the
+inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
+once. ``random`` failed on the first reads of port 1, with a DECERR beat
+carrying nonzero data and then wrong bytes, and ``tb_xstart`` passed.
 
 Results
 ~~~~~~~
