@@ -5,6 +5,14 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
+Each AXI burst is split into 64 B lines, queued per PC and scheduled
+first-ready first-come onto the row and column slots that the two PCs of a
+channel share, and read data returns through a reorder buffer. Refresh,
+refresh management, reconfiguration, training and power states send their
+commands through the same slot packer, so every command on the pins passes
+one legality check. The data paths of each PC add and check host ECC, DBI
+and DPAR.
+
 ```
  AXI port (per PC)                           per channel
  +--------------+   +---------+   +---------------------+   PHY frame
@@ -38,77 +46,52 @@ Both are the top `chw_hbmc` with the parameters `NUM_CHANNELS`, `SID_BITS` and
 
 ## Features
 
-What is built and runs at the top level in both builds:
+Every feature below works in both builds. The last column names a top-level
+test of `tb_hbmc` that checks it, with the channel model judging every command
+and the reference model every response in all of them. A test name ending in
+`*` stands for its `_large` and `_small` runs.
 
-- AXI4 slave per PC: INCR up to 256 beats, WRAP, FIXED, narrow sizes and
-  strobes; bursts split into 64 B lines; a register-programmed address map
-  with XOR bank hashing; a reorder buffer that returns whole bursts in order
-  per ID; a masked write buffer; an exclusive monitor of eight reservations
-  whose order point is insertion into the queue, where a write inserted
-  beside an exclusive read of its bytes leaves that read no reservation;
-  DECERR beyond the configured capacity and on the reserved training row.
-  Read beats are split and mapped into a register ahead of the queue, and
-  the ready outputs and insert valids come from flops.
-- Transaction queues of 64 or 32 reads and writes per PC with a content
-  compare on every insert: read-after-write waits, write merging, dependent
-  entries, and read-modify-write for partial bursts that never stores poison.
-- FR-FCFS scheduling with an age cap, bank-group-aware row-hit choice,
-  read/write batching on watermarks, a four-request issue window offering two
-  bursts per cycle, open-page policy with auto-precharge on known conflicts,
-  and the precharge interlock. The pick runs in two registered stages: each
-  queue registers its column and ACT offers and the page logic its PRE choice
-  per class (P1), and the window and the row candidate select among them,
-  dropping stale offers by registered bits (P2). An insert-to-pick bypass
-  keeps the idle page-hit latency.
-- A command path that keeps every timer in half-CK units (tRAS, tRTP, tWR and
-  tRP rounded as the HBM3 operations chapter requires) and its expiry masks in
-  registers one cycle ahead, so the grant stage reads only registers; a
-  rolling tFAW window,
-  programmable bank-group bits, tRREFD across PCs, static column slots, shared
-  row half-slots with ACT spill, Table 32 pairings, pin encoding from the truth
-  tables and APAR on every half-slot.
-- Refresh per SID with REFab and REFpb (switchable at any time), at most 8
-  postponed and 9 per rolling tREFI, REFab for a SID that REFpb leaves 7
-  tREFI behind, RAA counters per bank, RFM and all four ARFM levels, sent only
-  where Table 37 says the device recognizes RFM. RAA relief lets a row opened
-  for a queued request take its column command before the relief closes it,
-  and relieves every bank at RAAMMT by RFMpb in rotation where RFM is
-  recognized. A refresh wake from power-down pays an urgent debt with one
-  REFab in REFpb mode too, and plain REFpb rounds wait for the catch-up,
-  which ends under traffic after its REFab. A tREFI commit charges at
-  most once, and an update waits while a SID is 7 tREFI behind, so the limits
-  hold across live tREFI changes for every tREFI of at least the REFab
-  latency (457 CK with the standard set).
-- Initialization after a programmed power-up wait (T_POWER_UP), the only MRS
-  issuer, live timing and MR updates with one-cycle commit (delayed by the new
-  tRC or tFAW when an update raises either), and an ARFM level change across
-  all channels, with a request that arrives during a change kept for the
-  next; an optional fill of the configured capacity with valid codewords.
-- Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single
-  failed pin and returning uncorrectable data poisoned; write DBIac, read DBI
-  decode with a mirror of the device state (cleared at MRS, write-to-read
-  turnaround and SRX, and unknown after a training read), DPAR, SEV logging.
-- APB4 registers, one wait state per transfer, with shadow timing set, MR
-  shadows, error counters and logs,
-  sticky status with enables and one interrupt, and the C header
-  `sw/chw_hbmc_regs.h`.
+| feature | unit | top-level test |
+| --- | --- | --- |
+| AXI4 slave per PC: INCR, WRAP and FIXED bursts, narrow sizes and strobes, W ahead of or behind AW, bursts split into 64 B lines | `chw_axi_port` (`chw_axi_wr`, `chw_axi_rd_split`, `chw_axi_burst_split`) | `top_random_*`, `top_ordering_*` |
+| Whole read bursts in order per ID through a reorder buffer of one row per queue entry | `chw_axi_rd`, `chw_axi_id_chain` | `top_random_*`, `top_stream_rl16_*` |
+| Read-after-write to one address and merged write-after-write | `chw_txq` (`chw_txq_wrq`, `chw_txq_rdq`), `chw_axi_wbuf` | `top_ordering_*` |
+| Partial writes by read-modify-write that never store poison, and an optional fill of the configured capacity at initialization | `chw_txq`, `chw_axi_wbuf`, `chw_recfg_lane` | `top_rmw_fill_*`, `top_rmw_nofill_*`, `top_poison_partial_*` |
+| Exclusive monitor of eight reservations, ordered at insertion into the queue | `chw_excl_monitor` | `top_exclusive_*` |
+| DECERR beyond the configured capacity and on the reserved training row | `chw_addr_map`, `chw_axi_port` | `top_random_*`, `top_apb_*`, `top_train_reserved_row_*` |
+| FR-FCFS pick in two registered stages with an age cap, bank-group-aware row hits, open page with auto-precharge on a known conflict | `chw_txq` (`chw_txq_page`, `chw_txq_window`, `chw_txq_pick`) | `sched_storm_*`, `sched_mix_*`, `sched_starve_*`, `top_pickq_hits_*`, `top_review_ap_hit_*` |
+| Legal commands: truth-table pin encoding, ACT over 1.5 CK with nothing inside it, row commands other than PRE on rising edges, Table 32 pairings, APAR on every half-slot | `chw_slot_pack` (`chw_row_place`, `chw_col_place`, `chw_cmd_encode`) | every top-level test; `top_grant_spill_*`, `top_points_rfm_pairs_small` |
+| Timers in half-CK units with the rounding of tRAS, tRTP, tWR and tRP, a rolling tFAW window, tRREFD across PCs | `chw_bank_timer`, `chw_chan_timer`, `chw_cmd_timer_table` | `top_timing_tras_trp_*`, `top_timing_twr_trp_*`, `top_timing_tfaw_*` |
+| Auto-precharge starting RTP after RD, or WL+2+WR after WR | `chw_bank_timer` | `top_grant_ap_reopen_*` |
+| Programmable timing sets | `chw_csr`, `chw_cmd_timer_table` | `sched_slow_set1_*` to `sched_slow_set4_*` |
+| REFab and REFpb per SID, switchable mid-round, at most 8 postponed and 9 in a rolling tREFI, every bank once per REFpb round, a round reset by REFab, live tREFI changes | `chw_refresh` (`chw_refresh_pc`, `chw_refresh_ledger`) | `top_refresh_modes_*`, `top_refresh_debt_*`, `sched_refresh_*`, `top_refi_change_*` |
+| RAA counter per bank, ACT held at RAAMMT, RFM only where Table 37 says the device recognizes it, all four ARFM levels | `chw_refresh_raa`, `chw_refresh_pc` | `top_raa_rfm_*`, `top_grant_raammt_*`, `top_arfm_change_*` |
+| RAA relief by REFab on a device that ignores RFM, closing no row before its first column command | `chw_refresh_pc`, `chw_txq` | `top_relief_norfm_*`, `top_grant_raammt_norfm_rows_*`, `top_relief_batch_*` |
+| Initialization after the programmed power-up wait | `chw_recfg_lane` | `top_init_*`, `top_pwr_up_wait_*` |
+| Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set, RL and WL switched at the commit, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
+| ARFM level change once RAA is zero everywhere, the same level on every channel, and a request during a change kept for the next | `chw_recfg_arfm` | `top_arfm_change_*`, `top_arfm_retarget_*` |
+| Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`) | `top_ecc_pins_*`, `top_poison_partial_*` |
+| Write DBIac with its own state, and read DBI decode that follows the device's state resets (MRS, write-to-read turnaround, SRX, RESET_n) | `chw_wdp`, `chw_rdp` | `top_turnaround_*`, `top_dbi_srx_*`, `top_points_dbi_reset_small`, `top_dbi_train_*` |
+| DPAR generated on writes and checked on reads, DERR logged | `chw_wdp`, `chw_rdp`, `chw_csr` | `top_dpar_dbi_*`, `top_points_dpar_write_small` |
+| APB4 registers with one wait state, shadow timing set, MR shadows, error counters and logs, sticky status with enables and one interrupt, C header `sw/chw_hbmc_regs.h` | `chw_csr` | `top_apb_*`, `top_dpar_dbi_*`, `top_review_apb_release_*` |
+| WDQS-to-CK alignment per PC from start codes on either side of the edge, only REF, RFM, NOPs and MRS in the mode, an even WDQS pulse count | `chw_train` (`chw_train_wdqs`) | `top_train_wdqs_*`, `top_train_wdqs_start_*`, `top_train_wdqs_fail_*` |
+| Deskew of groups T0 to T5 on a reserved row, with read and write DBI on or off, on request, at initialization and periodically in bounded windows under traffic | `chw_train` (`chw_train_sweep`, `chw_train_window`, `chw_train_compare`) | `top_train_deskew_groups_*`, `top_train_deskew_example_*`, `top_train_deskew_periodic_*`, `top_train_at_init_*` |
+| Power-down and self-refresh, with parity-valid NOPs through tXP and tXS | `chw_pwr` | `top_pwr_down_*`, `top_pwr_sr_idle_parity_*`, `top_pwr_self_refresh_*` |
+| Refresh debt carried across self-refresh, RAA cleared after a stay of tRAASRF, refresh owed in power-down paid in one wake | `chw_refresh_pc`, `chw_pwr` | `top_pwr_self_refresh_*`, `top_pwr_raasrf_edge_*`, `top_refresh_wake_*` |
+| No port accepts a transfer in reset, and every port accepts from the first cycle the interface allows after it | every unit, `chw_reset_sync` | `top_reset_*`, `top_reset_edges_*`, `top_reset_first_edge_*` |
 
-- WDQS-to-CK alignment per channel (register request or at initialization):
-  MR8 WDQS2CK through the reconfiguration sequencer, only REF, RFM, NOPs and
-  MRS in the mode, free-running WDQS in whole cycles, a DERR majority filter
-  per step and the Early-to-Late edge per PC, found from any start code.
-- Per-group deskew of T0 to T5 per PC, one direction at a time (coarse grid,
-  write sweep, read sweep, eye centres), with read and write DBI on or off
-  (a pattern that toggles every DQ and DBI pin under DBIac, and two passes per
-  direction with DBI on), in bounded windows on a reserved row
-  that hold only that PC's traffic, on request, at initialization and
-  periodically under traffic. Failures keep the old codes, log the event and
-  raise the interrupt.
-- Power-down after an idle time and self-refresh by request or a longer idle
-  time, with banks closed first, minimum stays, parity-valid NOPs through tXP
-  and tXS, refresh allowed to fall behind in power-down and paid in one wake,
-  self-refresh stays counted to the CK, and the RAA counters cleared after a
-  stay of at least tRAASRF.
+The features below are built but checked only in unit testbenches (see the
+known issues). Every top-level test runs the reset address map, none has the
+device report a SEV code or a CA parity error, and none checks the batch
+direction.
+
+| feature | unit | unit test |
+| --- | --- | --- |
+| Address map by register-selected bits with an XOR bank hash | `chw_addr_map`, `chw_csr_map_check` | `axi_random_*` |
+| Read/write batches switched on the watermarks | `chw_txq` | `txq_act_order_*` |
+| INCR bursts longer than 64 beats | `chw_axi_burst_split`, `chw_axi_rd_split` | `axi_random_*` |
+| SEV codes logged | `chw_rdp`, `chw_csr` | `rdp_capture_route*` |
+| AERR logged | `chw_csr` | `csr_regs_*` |
 
 ## Running
 
@@ -132,47 +115,47 @@ whole run. The tools behind these targets and their versions are in
 
 ## Measured results
 
-Figures from the runs of revision f12a642, whose RTL is that of this
-release, unless the row says otherwise. Each
-names the make target that measured it; the top-level tests print their
-figure in their log under `build/test/`.
+The final RTL revision is 05ebae8. Each row gives the revision its figure was
+taken on and the make target that measured it, and the top-level tests print
+their figures in their logs under `build/test/`. Revisions a59b569 and
+f12a642 have the same RTL, which differs from 05ebae8 only in the AXI port's
+two burst splitters, where 05ebae8 moves the next beat address and the
+exclusive shape into shared functions of the AXI package. The runs named
+05ebae8 were made on a later commit that changes only documents, and every
+test figure taken on both revisions came out the same.
 
-| target | requirement | measured | by |
-| --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.3% to 96.4% per port (large build), 94.0% and 94.1% (small) | `make test TESTS=top_perf_sequential` |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound | 92.1% to 94.2% per port (large build, seed 1), 92.8% to 93.7% (large, seed 2), 90.8% and 90.3% (small, seed 1), 89.2% and 91.0% (small, seed 2, a known failure) of 0.16 lines per CK per PC | `make test TESTS=top_perf_random` |
-| idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` |
-| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` |
-| back-to-back row hits on one PC | a RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` |
-| read wait behind a row-hit stream under urgent REFpb | within the bound the specification states (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` |
-| RAA relief without RFM, RAADEC 1 | every row opened for a request read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT; RAAMMT 255: 15 of 15 rows read after the first relief, 1.0 REFab per used ACT, worst read wait 3,349 cycles (small build); a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (472,773 cells) met with 3 ps to spare by the synthesis estimate of the layout; large build (3,778,715 cells, revision cb48bf6, whose RTL differs only in the refresh catch-up's end) missed by 85 ps (see the known issues) | `make synth` |
-| clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` |
-| power-down share of an idle channel, standard set | aimed at 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` |
-| read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded and stated | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr\|top_refresh_wake'` |
-| layout of the units at the small build's parameters, WC and BC corners at 2083 ps | every net routed, no router DRC violation, no negative setup or hold slack, port budgets counted from the clock at the registers | met by all ten units on the RTL of earlier revisions, each corner timed at its own clock tree (`chw_txq`, `chw_axi_port`, `chw_csr`, `chw_recfg`, `chw_rdp` and `chw_refresh` changed since and were not laid out again): `chw_pwr`, `chw_axi_port` (revision badf047), `chw_wdp`, `chw_rdp`, `chw_train`, `chw_csr`, `chw_recfg` (e240bcc), `chw_slot_pack` (467285c), `chw_refresh` (6924c52) and `chw_txq` with its two-stage pick (17cbbb1); worst WC setup 48.3 ps (`chw_slot_pack` busy flags), worst BC hold 9.6 ps (`chw_train`) | `make pnr-UNIT` |
-| layout at the large build's parameters | as above | met by `chw_axi_port`, `chw_rdp`, `chw_train`, `chw_csr`, `chw_recfg` (467285c), `chw_refresh` (6924c52) and `chw_slot_pack` (c416e81, WC setup 41.2 ps, BC hold 14.2 ps); `chw_txq` (c416e81) missed WC setup by 113.3 ps; none is of this release's RTL (see the known issues) | `make pnr-large-UNIT` |
-| routed netlists against the RTL | proved equal | the 17 routed unit netlists of earlier revisions, each against the RTL and parameters it was laid out from, `chw_train` with the x of its RTL left free; the three layouts of c416e81 (whole small build, `chw_slot_pack` and `chw_txq` at the large build's parameters) not proved, no answer in 30 minutes | `make pnr-UNIT`, `make pnr-large-UNIT` |
-| whole small build in one layout | crossings timed in one layout | met on revision c416e81: 590,379 cells after layout, WC setup 13.6 ps, BC hold 10.2 ps, no router DRC violation, 88 minutes of layout on 4 threads, peak 7.1 GB; equivalence not proved | `make pnr-small-build` |
-| gate level, small build (459,248 cells, revision 6924c52) | one top-level test passes; reset from x leaves every control output known | `random` (12,075 cycles, 411,978 bytes compared, no channel model violation) and the reset-from-x test pass | `make gatelevel` |
-| ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error (the pick's stages are unchanged since; not run again on this revision) | `make model` |
-| proofs at small sizes | refresh and slot-packing invariants | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,627 s of processor time | `make formal` |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,841 of 4,854) and 99.2% of branches (3,808 of 3,838) over the 34 runs of the coverage list, all passed under Verilator, 2,874 s of processor time | `make coverage` |
-| test plan's cover points | each hit at least once, or listed with a reason | 160 of 169 hit in the test step's logs, 9 listed with reasons | `make coverage` |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | 3,489 s (58 minutes) and 25,086 s of processor time on this machine (test 18,934 s, coverage 2,874 s, formal 1,627 s, mutants 1,329 s, lint 311 s, elab 10 s); every step passed but the test step, which failed on `top_train_reserved_row_*` only (see the known issues), since mended and run alone | `.ci/run` |
+| figure | target | measured | by | revision |
+| --- | --- | --- | --- | --- |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.3% to 96.4% per port (large build), 94.0% and 94.1% (small) | `make test TESTS=top_perf_sequential` | 05ebae8 |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.2% per port (large build, seed 1), 92.8% to 93.7% (large, seed 2), 90.8% and 90.3% (small, seed 1), 89.2% and 91.0% (small, seed 2, a known failure) | `make test TESTS=top_perf_random` | 05ebae8 |
+| idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
+| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (472,773 cells) met with 3 ps to spare by the synthesis estimate of the layout; large build (3,778,715 cells) missed by 85 ps (see the known issues) | `make synth` | small a59b569, large cb48bf6, both earlier (cb48bf6 also differs in the end of the refresh catch-up) |
+| clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
+| back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
+| read wait behind a row-hit stream under urgent REFpb | the specification's bound (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
+| RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
+| power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 05ebae8 |
+| read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
+| ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,627 s of processor time | `make formal` | f12a642, earlier |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26); rows 9, 59 and 60 follow their lines, which 05ebae8 moved | `make mutants` | f12a642, earlier |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,841 of 4,854) and 99.2% of branches (3,808 of 3,838) over the 33 runs the coverage list then held, all passed under Verilator, 2,874 s of processor time | `make coverage` | f12a642, earlier |
+| test plan's cover points | each hit at least once, or listed with a reason | 160 of 169 hit in the test step's logs, 9 listed with reasons | `make coverage` | f12a642, earlier |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | 3,489 s (58 minutes) and 25,086 s of processor time on this machine (test 18,934 s, coverage 2,874 s, formal 1,627 s, mutants 1,329 s, lint 311 s, elab 10 s); every step passed but the test step, which failed on `top_train_reserved_row_*` only (see the known issues), since mended and run alone | `.ci/run` | f12a642, earlier |
 
 ## Known issues
 
 Each line is a check that is unmet, a test that fails, or a weakness found by
-a test, a probe or a review.
+a test, a probe, or a review of the design or of its tests.
 
 - The large build misses 480 MHz at the slow corner by 85 ps by the
   synthesis estimate of the layout (3,778,715 cells, `make synth` on
-  revision cb48bf6, whose RTL differs from this release only in the end of
-  the refresh catch-up). This is the second attempt at the redesigned
-  pipeline: the queue's PRE searches and its insert now start from
-  registers, and the AXI port's insert and ready outputs come from flops.
+  revision cb48bf6, whose RTL differs from 05ebae8 only in the end of the
+  refresh catch-up and in the AXI port's burst splitters). This is the
+  second attempt at the redesigned pipeline: the queue's PRE searches and
+  its insert now start from registers, and the AXI port's insert and ready
+  outputs come from flops.
   The latest path runs from the AXI port's write slot flags
   (`u_wr.slot_busy_q`) into its write ID chain (`u_id_chain.succ_q`). The
   worst paths of the estimate's own list are within 2 ps (the slot packer's
@@ -209,9 +192,9 @@ a test, a probe or a review.
   alone takes 18,934 s, because every test of the lists runs in the
   simulator and the large build's top-level tests take 50 s to 200 s each.
   The coverage step now meets its own 3,500 s (2,874 s) after two attempts:
-  the coverage list was cut to 34 runs, the slot wait no longer polls, and
-  the Verilator builds skip a search that merged nothing. The run was made
-  while other work loaded the machine for part of its time.
+  the coverage list was cut to 33 runs (34 now), the slot wait no longer
+  polls, and the Verilator builds skip a search that merged nothing. The
+  run was made while other work loaded the machine for part of its time.
 - `sched_conflict_refpb_refi_large` fails (marked xfail). At tREFI 1,500 CK
   in the large build the urgent REFpb rounds of one tREFI charge take about
   767 cycles, longer than tREFI itself (500 cycles), so the scheduling and
@@ -222,8 +205,8 @@ a test, a probe or a review.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
-- `top_perf_random_s2_small` fails (marked xfail): port 0 reaches 89.1% of
-  the activate bound against the 90% target, port 1 90.9%. With the
+- `top_perf_random_s2_small` fails (marked xfail): port 0 reaches 89.2% of
+  the activate bound against the 90% target, port 1 91.0%. With the
   two-stage pick a request waits a cycle longer from insert to pick and P1
   ranks the ACT offers by a readiness copy a cycle old, while 32
   reorder-buffer rows per port bound the reads in flight. The one-stage pick
@@ -232,10 +215,10 @@ a test, a probe or a review.
   current readiness puts a 64-to-1 bank select per entry in front of the age
   matrix, and an ACT readiness a cycle longer in the bank timer reached
   exactly 90.0% but broke a bank-timer assertion. The large build keeps
-  92.3% to 94.1%.
+  92.1% to 94.2% on both seeds.
 - On a device that ignores RFM at RAADEC 1, a hammered bank gets one used
-  ACT per relief REFab, and `top_relief_norfm_small` measures a worst read
-  wait of 3,363 cycles from AR to first beat at RAAMMT 255 (design review,
+  ACT per relief REFab, and `top_relief_norfm_*` measure a worst read wait
+  of up to 3,714 cycles from AR to first beat at RAAMMT 255 (design review,
   row V2). The specification's bound W_RAA holds.
 - An ARFM level change on a device that ignores RFM drains RAA with REF
   within the refresh limits while every channel is quiesced, which takes up
@@ -311,6 +294,28 @@ a test, a probe or a review.
   once after a map change must wait a cycle (`top_train_reserved_row_*`
   failed on this after the read beat register mapped requests a cycle
   earlier).
+- The select and XOR registers of the address map are checked only in the
+  AXI port's unit bench (`axi_random_*`), which programs random bit
+  permutations and hash masks. Every top-level test runs the reset map, so
+  at the top level only the reset values carry traffic, and `top_apb_*`
+  reads them back.
+- SEV codes and AERR reach the error logs only in unit benches
+  (`rdp_capture_route*`, `csr_regs_*`). The channel model can inject SEV
+  codes but no top-level test does, and it raises AERR only when the
+  controller's own APAR is wrong.
+- The bank-group bits of T_BG_SEL run only at their reset value in every
+  simulation of the command path and the queues. The register bench checks
+  only that a written value reaches the shadow set.
+- Across channels, the ARFM change's wait for RAA to reach zero everywhere is
+  checked only by an assertion on the refresh units' own zero flags
+  (`chw_recfg_arfm_checker`). Each channel model checks its own RAA at its
+  MR8 write, so `top_arfm_change_large` would not see an MR8 that goes out
+  while another channel's RAA is wrongly flagged zero.
+- Read/write batching on the watermarks is checked in the queue bench
+  (`txq_act_order_*`). At the top level `sched_mix_*` checks only that both
+  turnaround directions occur, which would also hold without batching.
+- INCR bursts longer than 64 beats run only in the AXI port's unit bench
+  (`axi_random_*`). The top-level tests use at most 64 beats.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
