@@ -148,6 +148,8 @@ task automatic run_named_test(string name);
     "dbi_srx": test_dbi_srx();
     "dbi_train": test_dbi_train();
     "pwr_up_wait": test_pwr_up_wait();
+    "review_collide": test_review_collide();
+    "review_collide_events": test_review_collide_events();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
