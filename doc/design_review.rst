@@ -789,3 +789,71 @@ Each probe is now a test in both builds that fails on the RTL before the fix.
      - low
      - The wait is the T_POWER_UP register (reset value 200), taken when INIT_REQ is set.
      - ``top_pwr_up_wait_*``, ``recfg_init_power_up``
+
+Review of the final RTL for hangs and corruption
+------------------------------------------------
+
+The RTL of this release was read for two kinds of fault only: a hang (a
+handshake, credit, FIFO flag or state that can stick) and corruption (a
+response with the wrong data, lost or duplicated, or an ordering rule
+broken). The reading started with the changes of the last revisions (the
+read beat register, the insert and ready flops, the exclusive monitor, the
+queue's PRE mask and bypass, the refresh catch-up, the ARFM latch and the
+read DBI mirror) and went on to the places where units meet. Beside it we
+ran random traffic on a few lines, far denser than in the earlier tests: with
+16 lines per port nearly every write merges, waits behind an older entry of
+its line or needs an RMW fill.
+
+No fault of the RTL was shown. The rows below are the suspected faults that
+we worked through and found safe, and two cases where the testbench rejects
+a legal outcome. ``top_review_collide_small`` passed on seeds 1 to 6, and on
+seeds 1, 3, 5, 7 and 9 with 600 bursts. ``top_review_collide_events_small``
+passed on seed 3, and with RL - WL at 4 on seeds 3 to 6.
+``top_review_collide_large`` and
+``top_review_collide_events_large`` passed on the seeds of the list.
+``top_random_small`` with 30% exclusive bursts passed on seeds 11 to 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1
+     - Port 0, a FIXED write of four 8 B beats at 0xCD. Beat 0 writes 0x7B to byte 0xCE and merges into an open entry of line 0xC0, which is picked before beat 1 arrives, so beats 1 to 3 go to a new entry that waits for it. Beat 2 writes 0xCB to byte 0xCE. Two reads of the line, accepted 10 and 13 cycles before the burst's AW and still queued, issue between the two WRs and return 0x7B. The reference model takes only the last beat of a FIXED write as its data, expects 0x14 or 0xCB and fails the test.
+     - none in the RTL, low in the testbench
+     - No RTL change. Each beat is a line insert of its own, and the interface's table lets a read that meets a write return the old or the new bytes of each line, so a read ordered between two beats may return the earlier beat. The reference model should accept the bytes of every beat of an overlapping write that is newer than its snapshot, and the interface document could say so for FIXED bursts.
+     - ``top_review_collide_fixed_small`` (seed 1, 600 bursts, marked xfail: got 7B, want 14)
+   * - Y2
+     - Write beats in every cycle and an RMW fill in every cycle on one port. Fills take the write-buffer port first, so W writes queue behind them, and the port queue holds four entries.
+     - high, if reachable
+     - Safe. The queue first holds an entry in cycle k, and WREADY is low from k on because it is loaded from ``wbuf_stall_next``. At most two more beats reach the buffer after k, because the skid entry fills only while the head is not consumed: either the response stage and the head, or the head and the skid entry. With a fill in every cycle the count goes 1, 2, 3 and then stays at 3, one below the depth.
+     - ``a_queue_no_overflow``; ``top_review_collide_*``
+   * - Y3
+     - Small build (32 reorder rows), a 64-beat read. The R engine sends beat k from row X before beat k+1 is split, X is offered again two cycles later, and beat k+1 takes X, so the split links X to itself.
+     - high, if reachable
+     - Safe. The allocation clears the row's successor flag after the link sets it in the same edge, and the engine, waiting with X as its previous row, takes the link and then waits for X's new data. The burst head's start reaches the ID chain one cycle late, but a row freed in cycle t is allocated in t + 2 at the earliest, after the start in t + 1 cleared its pending bit.
+     - ``top_random_small`` (64-beat read-back over 32 rows); ``a_rob_alloc_free``
+   * - Y4
+     - The read queue refuses a raised read insert for several cycles while a lower reorder row is freed. If the offer moved, the line would go in with one row while another is marked busy.
+     - high, if reachable
+     - Safe. The offer register and its copy for the insert are held while a raised insert valid waits, and the insert valid flop is loaded with exactly the next values of the beat's insert flag, the offer's valid and the fill flag, so a line is inserted in the cycle its row is allocated and with that row.
+     - ``a_insert_valid_registered``, ``a_offer_row_held``; ``top_review_collide_*``
+   * - Y5
+     - A partial write W1 waits for the RMW fill of half 0 of its entry. In the cycle the fill returns, W2 merges into the same entry and writes half 1 partly.
+     - high, if reachable
+     - Safe. The queue sends no settle report for that fill, and W2's insert answer says unsettled, so W1 stays waiting with W2 until half 1 is filled. If that fill is uncorrectable the entry is dropped and both answer SLVERR, which is right for W1 too, because its bytes are not written.
+     - ``a_settle_after_fill``; ``top_rmw_fill_*``, ``top_review_collide_*``
+   * - Y6
+     - ID 3 holds a reservation on line X, and its exclusive write to X passes the check in cycle c. In c + 1, the insert cycle, an exclusive read of ID 3 to line Y is inserted and replaces the reservation.
+     - high, if reachable
+     - Safe. The write is checked against the table as it stands at the start of its insert cycle, which still holds X, so EXOKAY is right. The new reservation on Y survives because the write line does not touch Y. A read of X in c + 1 is the same-cycle case of row W2 and leaves no reservation.
+     - ``axi_excl_same_cycle_*``, ``axi_excl_wait_*``; ``top_review_collide_*`` (about 40% of bursts exclusive over six IDs)
+   * - Y7
+     - Small build, seed 3 of ``top_review_collide_events_small`` with ``+WL_GAP=10``: an update of channel 0 to RL 17 and WL 7 while traffic runs, which raises tRTW from 12 to 14 CK. The channel model reports two WRs 2 CK early after a RD, at T3561 and T3578, while the update's MR1 and MR2 follow at T3637 and T3645.
+     - none in the RTL, low in the testbench
+     - No RTL change. The controller keeps the old tRTW until its commit, and the device keeps the old RL and WL until the MRS, so both WRs are legal. The testbench helper gives the channel model the new timing set before it requests the update. The list runs keep RL - WL at that of the standard set.
+     - ``top_review_collide_events_*``
