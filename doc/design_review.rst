@@ -793,7 +793,7 @@ Each probe is now a test in both builds that fails on the RTL before the fix.
 Review of the final RTL for hangs and corruption
 ------------------------------------------------
 
-The RTL of this release was read for two kinds of fault only: a hang (a
+The RTL of revision 9b24cf7 was read for two kinds of fault only: a hang (a
 handshake, credit, FIFO flag or state that can stick) and corruption (a
 response with the wrong data, lost or duplicated, or an ordering rule
 broken). The reading started with the changes of the last revisions (the
@@ -806,12 +806,38 @@ its line or needs an RMW fill.
 
 No fault of the RTL was shown. The rows below are the suspected faults that
 we worked through and found safe, and two cases where the testbench rejects
-a legal outcome. ``top_review_collide_small`` passed on seeds 1 to 6, and on
-seeds 1, 3, 5, 7 and 9 with 600 bursts. ``top_review_collide_events_small``
-passed on seed 3, and with RL - WL at 4 on seeds 3 to 6.
-``top_review_collide_large`` and
-``top_review_collide_events_large`` passed on the seeds of the list.
-``top_random_small`` with 30% exclusive bursts passed on seeds 11 to 15.
+a legal outcome. These runs passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Options
+     - Seeds
+   * - ``top_review_collide_small``
+     - as listed (400 bursts over 16 lines)
+     - 1 to 6
+   * - ``top_review_collide_small``
+     - ``+BURSTS=600``
+     - 1, 3, 5, 7, 9
+   * - ``top_review_collide_small``
+     - ``+LINES=2 +READY_PCT=20``
+     - 31 to 33
+   * - ``top_review_collide_small``
+     - ``+LINES=64 +MAX_LEN=64 +BURSTS=150``
+     - 21 to 23
+   * - ``top_review_collide_large``
+     - as listed (200 bursts)
+     - 1 to 3
+   * - ``top_review_collide_events_small``
+     - as listed; ``+WL_GAP=4``
+     - 1 to 3; 3 to 6
+   * - ``top_review_collide_events_large``
+     - as listed
+     - 3
+   * - ``top_random_small``
+     - ``+LOCK_PCT=30``
+     - 11 to 15
 
 .. list-table::
    :header-rows: 1

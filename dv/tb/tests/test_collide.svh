@@ -9,7 +9,8 @@
 // nearly every write merges, waits behind an older entry of its line or
 // needs an RMW fill, and reads meet writes in flight. FIXED write bursts
 // are cut to one beat unless +FIXED=1 is given. +MAX_LEN sets the longest
-// INCR burst (4 beats by default).
+// INCR burst (4 beats by default), and +READY_PCT the share of cycles with
+// RREADY and BREADY high (60 by default).
 task automatic collide_submit(int count, int lines, int ids, int lock_pct, bit keep_fixed,
                               int max_len = 4);
   for (int n = 0; n < count; n++) begin
@@ -33,10 +34,13 @@ task automatic collide_submit(int count, int lines, int ids, int lock_pct, bit k
 endtask
 
 task automatic collide_setup();
+  int ready_pct;
+  ready_pct = 60;
+  void'($value$plusargs("READY_PCT=%d", ready_pct));
   reset_dut();
   init_zeroed(4096);
   foreach (masters[p]) begin
-    masters[p].set_backpressure(10, 60, 12, p % 2);
+    masters[p].set_backpressure(10, ready_pct, 12, p % 2);
     masters[p].w_idle_pct = 30;
   end
 endtask
