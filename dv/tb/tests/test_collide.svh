@@ -10,7 +10,8 @@
 // needs an RMW fill, and reads meet writes in flight. FIXED write bursts
 // are cut to one beat unless +FIXED=1 is given. +MAX_LEN sets the longest
 // INCR burst (4 beats by default), and +READY_PCT the share of cycles with
-// RREADY and BREADY high (60 by default).
+// RREADY and BREADY high (60 by default). +PER_BANK=1 selects REFpb,
+// +REFI sets tREFI in CK and +DESKEW=1 runs periodic deskew windows.
 task automatic collide_submit(int count, int lines, int ids, int lock_pct, bit keep_fixed,
                               int max_len = 4);
   for (int n = 0; n < count; n++) begin
@@ -33,12 +34,33 @@ task automatic collide_submit(int count, int lines, int ids, int lock_pct, bit k
   end
 endtask
 
+// Periodic deskew windows on row 3, outside the lines of the traffic, with
+// every eye wide enough for the codes in use
+task automatic collide_deskew_start();
+  group_eye_t eyes[DESKEW_GROUPS];
+  deskew_sweep_t sweep;
+  train_model_setup();
+  foreach (eyes[g]) eyes[g] = make_eye(0, 40, 0, 45);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    set_port_eyes(p, eyes);
+    enable_train_row(p, 3);
+  end
+  sweep = '{low: 0, high: 60, step: 4, coarse: 16};
+  set_deskew_sweep(sweep, 128, 64);
+  apb.write(REG_DESKEW_INTERVAL, 1500);
+  apb.write(REG_TRAIN_CTRL, all_ports_mask() << TRAIN_DESKEW_REQ_SHIFT);
+endtask
+
 task automatic collide_setup();
   int ready_pct;
+  int refi_ck;
   ready_pct = 60;
   void'($value$plusargs("READY_PCT=%d", ready_pct));
   reset_dut();
   init_zeroed(4096);
+  if ($test$plusargs("PER_BANK=1")) apb.write(REG_REFRESH, 1);
+  if ($value$plusargs("REFI=%d", refi_ck)) refi_commit(refi_ck);
+  if ($test$plusargs("DESKEW=1")) collide_deskew_start();
   foreach (masters[p]) begin
     masters[p].set_backpressure(10, ready_pct, 12, p % 2);
     masters[p].w_idle_pct = 30;
@@ -63,6 +85,10 @@ task automatic test_review_collide();
   collide_setup();
   collide_submit(bursts, lines, 6, lock_pct, keep_fixed, max_len);
   wait_idle(200 * bursts + 20_000, "collisions");
+  if ($test$plusargs("DESKEW=1")) begin
+    apb.write(REG_DESKEW_INTERVAL, 0);
+    wait_train_idle(200_000, "last deskew sweep");
+  end
 endtask
 
 // ---------------------------------------------------------------------------
