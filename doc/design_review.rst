@@ -826,9 +826,18 @@ a legal outcome. These runs passed:
    * - ``top_review_collide_small``
      - ``+LINES=64 +MAX_LEN=64 +BURSTS=150``
      - 21 to 23
+   * - ``top_review_collide_small``
+     - ``+BURSTS=600 +REFI=1500``, with ``+PER_BANK=1``; with ``+LINES=64``
+     - 41, 42; 43, 44
+   * - ``top_review_collide_small``
+     - ``+BURSTS=600 +DESKEW=1``
+     - 51, 52
    * - ``top_review_collide_large``
      - as listed (200 bursts)
      - 1 to 3
+   * - ``top_review_collide_large``
+     - ``+DESKEW=1 +PER_BANK=1``
+     - 53
    * - ``top_review_collide_events_small``
      - as listed; ``+WL_GAP=4``
      - 1 to 3; 3 to 6
