@@ -827,8 +827,11 @@ a legal outcome. These runs passed:
      - ``+LINES=64 +MAX_LEN=64 +BURSTS=150``
      - 21 to 23
    * - ``top_review_collide_small``
-     - ``+BURSTS=600 +REFI=1500``, with ``+PER_BANK=1``; with ``+LINES=64``
-     - 41, 42; 43, 44
+     - ``+BURSTS=600 +REFI=1500 +PER_BANK=1``
+     - 41, 42
+   * - ``top_review_collide_small``
+     - ``+BURSTS=600 +REFI=1500 +LINES=64``
+     - 43, 44
    * - ``top_review_collide_small``
      - ``+BURSTS=600 +DESKEW=1``
      - 51, 52
