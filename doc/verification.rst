@@ -158,6 +158,20 @@ Every write read back its value. PREADY is first high at edge 5, as the
 register description states, and a transfer whose setup phase follows the
 release takes its one wait state (the last row).
 
+A few features used to be checked only in unit benches, and these top-level
+tests carry them through the whole controller.
+
+In ``top_map_hash_*`` every port gets its own random permutation of the
+line-address bits in MAP_SEL and random row masks in MAP_XOR, SID fields
+included in the large build. The reference model maps each line by those
+fields. Full-line writes of one to four lines go to random lines of the whole
+capacity, and every line is then read back. Each RD and WR on the command bus,
+with the row of the bank's last ACT, must land on a line that one of the
+accesses maps to, and each written line must be found in the channel model's
+storage at its mapped bank, row and column. A copy of the testbench whose model
+XORed each mask into the next bank bit failed the small build with 488 command
+and 244 storage errors.
+
 Assertions
 ----------
 

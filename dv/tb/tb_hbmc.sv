@@ -237,6 +237,7 @@ module tb_hbmc
   `include "tests/test_relief_batch.svh"
   `include "tests/test_wake_stream.svh"
   `include "tests/test_recfg_dp.svh"
+  `include "tests/test_map.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -148,6 +148,7 @@ task automatic run_named_test(string name);
     "dbi_srx": test_dbi_srx();
     "dbi_train": test_dbi_train();
     "pwr_up_wait": test_pwr_up_wait();
+    "map_hash": test_map_hash();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
