@@ -172,6 +172,16 @@ storage at its mapped bank, row and column. A copy of the testbench whose model
 XORed each mask into the next bank bit failed the small build with 488 command
 and 244 storage errors.
 
+``top_error_log_small`` reads one line at a time on each port with the channel
+model driving SEV code 1, 2 or 3 on one of its bursts, and expects the SEV
+count to rise by one per line and LAST to hold the port, the code and the DRAM
+line address under the default map, unchanged by a clean read that follows.
+With CA parity on and traffic running, the channel model then drives five
+AERR patterns for one cycle each, and every one must add one to the AERR count
+and leave the channel and the pattern in LAST. Both status bits must be set in
+IRQ_STATUS. A copy that expected the line address before mapping and the AERR
+bits in reverse order failed 22 checks.
+
 Assertions
 ----------
 

@@ -95,6 +95,7 @@
 //   inject_read_pin(pc, pin, mode, bursts)  pin 0..31 DQ, 32..33 ECC
 //   inject_sev(pc, code, bursts), inject_read_dpar(pc, bursts),
 //   inject_read_dbi(pc, lane, bursts), clear_injections(pc)
+//   inject_aerr(per_ck)             AERR bits ORed into the next cycle's output
 //                                   bursts < 0 means every read burst
 //   expect_violation(kind, on)      report that kind as info, not as an error
 //   violation_count(kind), violation_total(), last_violation()
@@ -177,6 +178,7 @@ module hbm3_channel_model
   // Outputs of the frame just decoded, driven one clock later
   phy_rd_t read_next[2];
   logic [2:0] aerr_next;
+  logic [2:0] aerr_inject;
   logic [2:0] derr_next[2];
 
   // ---------------------------------------------------------------------------
@@ -739,15 +741,17 @@ module hbm3_channel_model
       read_next[pc] = '0;
       derr_next[pc] = '0;
     end
-    phy_aerr  = '0;
+    phy_aerr = '0;
     aerr_next = '0;
+    aerr_inject = '0;
   end
 
   always @(posedge clk) begin
     phy_rd   <= read_next;
-    phy_aerr <= aerr_next;
+    phy_aerr <= aerr_next | aerr_inject;
     phy_derr <= derr_next;
     aerr_next = '0;
+    aerr_inject = '0;
     for (int pc = 0; pc < MAX_PCS; pc++) begin
       read_next[pc] = '0;
       derr_next[pc] = '0;
@@ -926,6 +930,10 @@ module hbm3_channel_model
   function automatic void inject_sev(int pc, logic [SEV_BITS-1:0] code, int bursts);
     data_bus.sev_code[pc]   = code;
     data_bus.sev_bursts[pc] = bursts;
+  endfunction
+
+  function automatic void inject_aerr(logic [2:0] per_ck);
+    aerr_inject = per_ck;
   endfunction
 
   function automatic void inject_read_dpar(int pc, int bursts);

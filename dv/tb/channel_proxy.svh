@@ -15,6 +15,9 @@ virtual class channel_proxy;
   // Read faults apply to the next bursts read on the PC, every one if negative
   pure virtual function void inject_read_pin(int pc, int pin, int bursts);
   pure virtual function void inject_read_dpar(int pc, int bursts);
+  pure virtual function void inject_sev(int pc, int code, int bursts);
+  // AERR per CK in the next cycle only
+  pure virtual function void inject_aerr(bit [2:0] per_ck);
   pure virtual function void inject_read_dbi(int pc, int lane, int bursts);
   pure virtual function void clear_injections(int pc);
   pure virtual function int violation_total();

@@ -42,6 +42,14 @@ module tb_channel_proxy
       u_model.inject_read_dpar(pc, bursts);
     endfunction
 
+    function void inject_sev(int pc, int code, int bursts);
+      u_model.inject_sev(pc, SEV_BITS'(code), bursts);
+    endfunction
+
+    function void inject_aerr(bit [2:0] per_ck);
+      u_model.inject_aerr(per_ck);
+    endfunction
+
     function void inject_read_dbi(int pc, int lane, int bursts);
       u_model.inject_read_dbi(pc, lane, bursts);
     endfunction

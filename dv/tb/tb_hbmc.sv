@@ -238,6 +238,7 @@ module tb_hbmc
   `include "tests/test_wake_stream.svh"
   `include "tests/test_recfg_dp.svh"
   `include "tests/test_map.svh"
+  `include "tests/test_error_log.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -149,6 +149,7 @@ task automatic run_named_test(string name);
     "dbi_train": test_dbi_train();
     "pwr_up_wait": test_pwr_up_wait();
     "map_hash": test_map_hash();
+    "error_log": test_error_log();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
