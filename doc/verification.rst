@@ -182,6 +182,16 @@ and leave the channel and the pattern in LAST. Both status bits must be set in
 IRQ_STATUS. A copy that expected the line address before mapping and the AERR
 bits in reverse order failed 22 checks.
 
+``top_bank_group_small`` commits T_BG_SEL with BA1 and BA0 as the bank-group
+bits, then BA0 and BA3, and hands the same selection to the channel model,
+which checks tCCDS, tCCDL, tWTRS and tWTRL on the groups it forms. Sequential
+reads under the default map rotate through BA2 and BA3, so they stay in one
+group and need tCCDL. Each write is followed by reads of the next two lines
+and of the line 64 lines on. The test counts the pairs on the bus whose groups
+the programmed and the reset selection disagree on, and fails if there are
+fewer than 16 same-kind and 8 write-to-read pairs. With the channel model left
+at the reset selection, the run reported 120 tCCDL and 92 tWTRL violations.
+
 Assertions
 ----------
 

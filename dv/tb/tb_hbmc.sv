@@ -239,6 +239,7 @@ module tb_hbmc
   `include "tests/test_recfg_dp.svh"
   `include "tests/test_map.svh"
   `include "tests/test_error_log.svh"
+  `include "tests/test_bank_group.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -150,6 +150,7 @@ task automatic run_named_test(string name);
     "pwr_up_wait": test_pwr_up_wait();
     "map_hash": test_map_hash();
     "error_log": test_error_log();
+    "bank_group": test_bank_group();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
