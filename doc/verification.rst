@@ -192,6 +192,17 @@ the programmed and the reset selection disagree on, and fails if there are
 fewer than 16 same-kind and 8 write-to-read pairs. With the channel model left
 at the reset selection, the run reported 120 tCCDL and 92 tWTRL violations.
 
+``top_batch_hold_small`` and ``top_batch_stop_small`` run the same traffic
+with WR_HIGH 16, WR_LOW 4 and AGE_CAP 255. Every port streams 384 line reads
+over the lower eight column pairs of row 0 in every bank, and its writes go to
+the upper eight, so they are row hits too. A first group of 12 write lines
+waits 200 cycles, and the hold test fails on any WR of the PC in that time.
+A second group of 8 lines then takes the queue to 20, and the stop test
+expects a batch of 32 WR (16 lines, give or take one) before the next RD.
+With WR_HIGH 1 and WR_LOW 0 programmed, the hold test saw 24 WR in the hold
+and failed. The stop test fails on the design (see the README's known
+issues).
+
 Assertions
 ----------
 

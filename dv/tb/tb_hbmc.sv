@@ -240,6 +240,7 @@ module tb_hbmc
   `include "tests/test_map.svh"
   `include "tests/test_error_log.svh"
   `include "tests/test_bank_group.svh"
+  `include "tests/test_batch.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -151,6 +151,8 @@ task automatic run_named_test(string name);
     "map_hash": test_map_hash();
     "error_log": test_error_log();
     "bank_group": test_bank_group();
+    "batch_hold": test_batch(0);
+    "batch_stop": test_batch(1);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
