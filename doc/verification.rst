@@ -203,6 +203,12 @@ With WR_HIGH 1 and WR_LOW 0 programmed, the hold test saw 24 WR in the hold
 and failed. The stop test fails on the design (see the README's known
 issues).
 
+``top_long_burst_small`` sends INCR writes and reads of 65 to 256 beats, both
+ends included, with random sizes that keep each burst inside its 4 KB page and
+with backpressure on every channel. Every page is then read back as one burst
+of 256 beats of 16 bytes, and the reference model checks every beat. A copy
+whose model wrapped the beat count at 64 failed with 3,551 errors.
+
 Assertions
 ----------
 

@@ -241,6 +241,7 @@ module tb_hbmc
   `include "tests/test_error_log.svh"
   `include "tests/test_bank_group.svh"
   `include "tests/test_batch.svh"
+  `include "tests/test_long_burst.svh"
 
   initial begin
     rst_n = 1'b0;

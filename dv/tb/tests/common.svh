@@ -153,6 +153,7 @@ task automatic run_named_test(string name);
     "bank_group": test_bank_group();
     "batch_hold": test_batch(0);
     "batch_stop": test_batch(1);
+    "long_burst": test_long_burst();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
