@@ -207,7 +207,7 @@ issues).
 ends included, with random sizes that keep each burst inside its 4 KB page and
 with backpressure on every channel. Every page is then read back as one burst
 of 256 beats of 16 bytes, and the reference model checks every beat. A copy
-whose model wrapped the beat count at 64 failed with 3,551 errors.
+whose model wrapped the beat count at 64 failed with 2,810 errors.
 
 Assertions
 ----------
