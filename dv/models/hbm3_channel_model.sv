@@ -95,8 +95,8 @@
 //   inject_read_pin(pc, pin, mode, bursts)  pin 0..31 DQ, 32..33 ECC
 //   inject_sev(pc, code, bursts), inject_read_dpar(pc, bursts),
 //   inject_read_dbi(pc, lane, bursts), clear_injections(pc)
-//   inject_aerr(per_ck)             AERR bits ORed into the next cycle's output
 //                                   bursts < 0 means every read burst
+//   inject_aerr(per_ck)             AERR bits ORed into the next cycle's output
 //   expect_violation(kind, on)      report that kind as info, not as an error
 //   violation_count(kind), violation_total(), last_violation()
 //   log_size(), log_entry(index), log_clear(), set_log_limit(entries)
@@ -750,7 +750,7 @@ module hbm3_channel_model
     phy_rd   <= read_next;
     phy_aerr <= aerr_next | aerr_inject;
     phy_derr <= derr_next;
-    aerr_next = '0;
+    aerr_next   = '0;
     aerr_inject = '0;
     for (int pc = 0; pc < MAX_PCS; pc++) begin
       read_next[pc] = '0;

@@ -20,14 +20,25 @@ function automatic void count_disputed_pairs(cmd_decoder decoder, bit [1:0] prog
     e = decoder.log[k];
     if (e.kind != DEC_RD && e.kind != DEC_WR) continue;
     write = (e.kind == DEC_WR);
-    if (seen[e.pc][write] && bank_group(e.bank, programmed) ==
-        bank_group(last[e.pc][write].bank, programmed) &&
-        bank_group(e.bank, other) != bank_group(last[e.pc][write].bank, other))
+    if (seen[e.pc][write] && bank_group(
+            e.bank, programmed
+        ) == bank_group(
+            last[e.pc][write].bank, programmed
+        ) && bank_group(
+            e.bank, other
+        ) != bank_group(
+            last[e.pc][write].bank, other
+        ))
       ccd_pairs++;
-    if (!write && seen[e.pc][1] && e.half - last[e.pc][1].half < near_halves &&
-        bank_group(e.bank, programmed) ==
-        bank_group(last[e.pc][1].bank, programmed) &&
-        bank_group(e.bank, other) != bank_group(last[e.pc][1].bank, other))
+    if (!write && seen[e.pc][1] && e.half - last[e.pc][1].half < near_halves && bank_group(
+            e.bank, programmed
+        ) == bank_group(
+            last[e.pc][1].bank, programmed
+        ) && bank_group(
+            e.bank, other
+        ) != bank_group(
+            last[e.pc][1].bank, other
+        ))
       wtr_pairs++;
     last[e.pc][write] = e;
     seen[e.pc][write] = 1;

@@ -50,8 +50,8 @@ task automatic test_batch(bit check_stop);
   // Over it
   second_start = cycle;
   foreach (masters[p]) begin
-    second[p] = make_burst(p, 1, 9, 32'((32 + BATCH_FIRST_LINES) * LINE_BYTES),
-                           BATCH_SECOND_LINES - 1);
+    second[p] =
+        make_burst(p, 1, 9, 32'((32 + BATCH_FIRST_LINES) * LINE_BYTES), BATCH_SECOND_LINES - 1);
     masters[p].submit(second[p]);
   end
   wait_idle(30_000, "reads and writes");
@@ -68,11 +68,16 @@ task automatic test_batch(bit check_stop);
       tb_fail($sformatf("port %0d: first write group not taken within 40 cycles", p));
     writes = batch_count(p, DEC_WR, first_start, second_start + 2);
     reads_after = batch_count(p, DEC_RD, second_start, ALL_TIME / HALVES_PER_CYCLE);
-    $display("tb_hbmc: port %0d: %0d WR below the high watermark, %0d RD after it was reached",
-             p, writes, reads_after);
+    $display("tb_hbmc: port %0d: %0d WR below the high watermark, %0d RD after it was reached", p,
+             writes, reads_after);
     if (!check_stop && writes != 0)
-      tb_fail($sformatf("port %0d: %0d WR while %0d write lines waited below WR_HIGH %0d", p,
-                        writes, BATCH_FIRST_LINES, BATCH_HIGH));
+      tb_fail($sformatf(
+              "port %0d: %0d WR while %0d write lines waited below WR_HIGH %0d",
+              p,
+              writes,
+              BATCH_FIRST_LINES,
+              BATCH_HIGH
+              ));
     if (reads_after < 2 * BATCH_HIGH)
       tb_fail($sformatf("port %0d: reads ran out at the second write group", p));
 
@@ -89,8 +94,13 @@ task automatic test_batch(bit check_stop);
     $display("tb_hbmc: port %0d: first write batch over the high watermark has %0d WR", p, run);
     if (check_stop && (run < 2 * (BATCH_FIRST_LINES + BATCH_SECOND_LINES - BATCH_LOW) - 2 ||
                        run > 2 * (BATCH_FIRST_LINES + BATCH_SECOND_LINES - BATCH_LOW) + 2))
-      tb_fail($sformatf("port %0d: batch of %0d WR, expected %0d lines down to WR_LOW %0d", p, run,
-                        BATCH_FIRST_LINES + BATCH_SECOND_LINES - BATCH_LOW, BATCH_LOW));
+      tb_fail($sformatf(
+              "port %0d: batch of %0d WR, expected %0d lines down to WR_LOW %0d",
+              p,
+              run,
+              BATCH_FIRST_LINES + BATCH_SECOND_LINES - BATCH_LOW,
+              BATCH_LOW
+              ));
   end
 
   // Written data back

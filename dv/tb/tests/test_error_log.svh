@@ -6,8 +6,8 @@ task automatic check_error_log(int event_class, int want_count, bit [31:0] want_
   err_count(event_class, count);
   apb.read(reg_err_last(event_class), last);
   if (count != want_count)
-    tb_fail($sformatf("%s: class %0d count %0d, expected %0d", what, event_class, count,
-                      want_count));
+    tb_fail($sformatf("%s: class %0d count %0d, expected %0d", what, event_class, count, want_count
+            ));
   if (last != want_last)
     tb_fail($sformatf("%s: class %0d LAST %h, expected %h", what, event_class, last, want_last));
 endtask
@@ -43,8 +43,8 @@ task automatic test_error_log();
       do_burst(make_burst(p, 0, AXI_ID_BITS'(n), AXI_ADDR_BITS'(addr), 0));
       repeat (4) @(posedge clk);
       sev_count++;
-      check_error_log(EVT_SEV, sev_count, {1'b0, 3'(p), 1'b0, 2'(code), 25'(line)},
-                      $sformatf("SEV code %0d on port %0d line %h", code, p, addr));
+      check_error_log(EVT_SEV, sev_count, {1'b0, 3'(p), 1'b0, 2'(code), 25'(line)}, $sformatf(
+                      "SEV code %0d on port %0d line %h", code, p, addr));
 
       // A clean read leaves the log alone
       do_burst(make_burst(p, 0, AXI_ID_BITS'(n), AXI_ADDR_BITS'(addr + 64), 0));
@@ -67,8 +67,8 @@ task automatic test_error_log();
       channels[c].inject_aerr(patterns[k]);
       repeat (10) @(posedge clk);
       aerr_count++;
-      check_error_log(EVT_AERR, aerr_count, {1'b0, 3'(c), 25'd0, patterns[k]},
-                      $sformatf("AERR %b on channel %0d", patterns[k], c));
+      check_error_log(EVT_AERR, aerr_count, {1'b0, 3'(c), 25'd0, patterns[k]}, $sformatf(
+                      "AERR %b on channel %0d", patterns[k], c));
     end
   end
   wait_idle(20_000);

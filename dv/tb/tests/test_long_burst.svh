@@ -10,8 +10,19 @@ function automatic axi_burst long_incr(int port, bit is_write, int beats,
   bit [AXI_ADDR_BITS-1:0] page;
   largest = 0;
   while ((beats << (largest + 1)) <= 4096 && largest < 6) largest++;
-  b = make_burst(port, is_write, AXI_ID_BITS'($urandom_range(3)), 0, beats - 1,
-                 $urandom_range(1) ? largest : $urandom_range(largest));
+  b = make_burst(
+      port,
+      is_write,
+      AXI_ID_BITS'($urandom_range(
+          3
+      )),
+      0,
+      beats - 1,
+      $urandom_range(
+          1
+      ) ? largest : $urandom_range(
+          largest)
+  );
   bytes = b.total_bytes();
   page = base + AXI_ADDR_BITS'(4096 * $urandom_range(pages - 1));
   b.addr = page + AXI_ADDR_BITS'($urandom_range(4096 - bytes));
@@ -47,8 +58,8 @@ task automatic test_long_burst();
   foreach (masters[p]) begin
     masters[p].set_backpressure(0, 100, 0, 0);
     for (int page = 0; page < 4; page++) begin
-      masters[p].submit(make_burst(p, 0, AXI_ID_BITS'(page % 4), 32'h8000 + 32'(page * 4096), 255,
-                                   4));
+      masters[p].submit(make_burst(p, 0, AXI_ID_BITS'(page % 4), 32'h8000 + 32'(page * 4096), 255, 4
+                        ));
       long_bursts++;
     end
   end

@@ -4,7 +4,7 @@
 // bits that the build has, and a random row mask on every bank and SID bit
 function automatic void random_map(hbmc_addr_map map);
   int positions[$];
-  int sources[$];
+  int sources  [$];
   for (int k = 0; k < LINE_ADDR_BITS; k++) begin
     int sid = k - COL_PAIR_BITS - BA_BITS;
     if (sid >= map.sid_bits && sid < MAX_SID_BITS) continue;
@@ -15,7 +15,7 @@ function automatic void random_map(hbmc_addr_map map);
   foreach (map.sel[k]) map.sel[k] = 0;
   foreach (positions[i]) map.sel[positions[i]] = sources[i];
   for (int b = 0; b < BANK_BITS; b++)
-    map.xor_mask[b] = (b < BA_BITS + map.sid_bits) ? ROW_BITS'($urandom()) : '0;
+  map.xor_mask[b] = (b < BA_BITS + map.sid_bits) ? ROW_BITS'($urandom()) : '0;
 endfunction
 
 task automatic write_map(int port, hbmc_addr_map map);
@@ -72,13 +72,13 @@ task automatic test_map_hash();
         written.push_back((line + k) << LINE_OFFSET_BITS);
         written_port.push_back(p);
       end
-      bursts.push_back(make_burst(p, 1, AXI_ID_BITS'(n % 8), AXI_ADDR_BITS'(line << LINE_OFFSET_BITS),
-                                  8'(len)));
+      bursts.push_back(
+          make_burst(p, 1, AXI_ID_BITS'(n % 8), AXI_ADDR_BITS'(line << LINE_OFFSET_BITS), 8'(len)));
     end
     foreach (bursts[k]) masters[p].submit(bursts[k]);
     bursts.shuffle();
     foreach (bursts[k])
-      masters[p].submit(make_burst(p, 0, AXI_ID_BITS'(8 + k % 8), bursts[k].addr, bursts[k].len));
+    masters[p].submit(make_burst(p, 0, AXI_ID_BITS'(8 + k % 8), bursts[k].addr, bursts[k].len));
   end
   wait_idle(60_000, "mapped traffic");
 
@@ -99,12 +99,18 @@ task automatic test_map_hash();
       if (!expected.exists(landing_key(2 * c + e.pc, line)))
         tb_fail($sformatf(
                 "%s on channel %0d PC%0d bank %0d row %0d col %0d, a line no access maps to",
-                e.kind.name(), c, e.pc, e.bank, line.row, e.col));
+                e.kind.name(),
+                c,
+                e.pc,
+                e.bank,
+                line.row,
+                e.col
+                ));
     end
   end
   if (commands < 2 * lines_per_port * NUM_PORTS)
-    tb_fail($sformatf("only %0d RD and WR commands for %0d lines", commands,
-                      lines_per_port * NUM_PORTS));
+    tb_fail($sformatf(
+            "only %0d RD and WR commands for %0d lines", commands, lines_per_port * NUM_PORTS));
 
   // Stored data at each written line's mapped place
   foreach (written[n]) begin
@@ -123,13 +129,20 @@ task automatic test_map_hash();
         if (model.byte_known(p, addr, value) && data[8*k+:8] !== value) begin
           tb_fail($sformatf(
                   "port %0d line %h: bank %0d row %0d col %0d holds %h at byte %0d, expected %h",
-                  p, written[n], line.bank, line.row, 2 * line.col_pair + half, data[8*k+:8],
-                  k, value));
+                  p,
+                  written[n],
+                  line.bank,
+                  line.row,
+                  2 * line.col_pair + half,
+                  data[8*k+:8],
+                  k,
+                  value
+                  ));
           break;
         end
       end
     end
   end
-  $display("tb_hbmc: %0d column commands and %0d written lines checked against the maps",
-           commands, written.size());
+  $display("tb_hbmc: %0d column commands and %0d written lines checked against the maps", commands,
+           written.size());
 endtask
