@@ -159,7 +159,11 @@ register description states, and a transfer whose setup phase follows the
 release takes its one wait state (the last row).
 
 A few features used to be checked only in unit benches, and these top-level
-tests carry them through the whole controller.
+tests carry them through the whole controller. Only ``top_map_hash_*`` runs
+in both builds, because the SID fields of the map exist only in the large one.
+To show that each check can fail, we broke one expectation in a copy of the
+testbench and ran ``make test TESTS=<test>`` there. The error counts quoted
+below come from those runs, and the copies are not kept.
 
 In ``top_map_hash_*`` every port gets its own random permutation of the
 line-address bits in MAP_SEL and random row masks in MAP_XOR, SID fields
