@@ -158,6 +158,61 @@ Every write read back its value. PREADY is first high at edge 5, as the
 register description states, and a transfer whose setup phase follows the
 release takes its one wait state (the last row).
 
+A few features used to be checked only in unit benches, and these top-level
+tests carry them through the whole controller. Only ``top_map_hash_*`` runs
+in both builds, because the SID fields of the map exist only in the large one.
+To show that each check can fail, we broke one expectation in a copy of the
+testbench and ran ``make test TESTS=<test>`` there. The error counts quoted
+below come from those runs, and the copies are not kept.
+
+In ``top_map_hash_*`` every port gets its own random permutation of the
+line-address bits in MAP_SEL and random row masks in MAP_XOR, SID fields
+included in the large build. The reference model maps each line by those
+fields. Full-line writes of one to four lines go to random lines of the whole
+capacity, and every line is then read back. Each RD and WR on the command bus,
+with the row of the bank's last ACT, must land on a line that one of the
+accesses maps to, and each written line must be found in the channel model's
+storage at its mapped bank, row and column. A copy of the testbench whose model
+XORed each mask into the next bank bit failed the small build with 488 command
+and 244 storage errors.
+
+``top_error_log_small`` reads one line at a time on each port with the channel
+model driving SEV code 1, 2 or 3 on one of its bursts, and expects the SEV
+count to rise by one per line and LAST to hold the port, the code and the DRAM
+line address under the default map, unchanged by a clean read that follows.
+With CA parity on and traffic running, the channel model then drives five
+AERR patterns for one cycle each, and every one must add one to the AERR count
+and leave the channel and the pattern in LAST. Both status bits must be set in
+IRQ_STATUS. A copy that expected the line address before mapping and the AERR
+bits in reverse order failed 22 checks.
+
+``top_bank_group_small`` commits T_BG_SEL with BA1 and BA0 as the bank-group
+bits, then BA0 and BA3, and hands the same selection to the channel model,
+which checks tCCDS, tCCDL, tWTRS and tWTRL on the groups it forms. Sequential
+reads under the default map rotate through BA2 and BA3, so they stay in one
+group and need tCCDL. Each write is followed by reads of the next two lines
+and of the line 64 lines on. The test counts the pairs on the bus whose groups
+the programmed and the reset selection disagree on, and fails if there are
+fewer than 16 same-kind and 8 write-to-read pairs. With the channel model left
+at the reset selection, the run reported 120 tCCDL and 92 tWTRL violations.
+
+``top_batch_hold_small`` and ``top_batch_stop_small`` run the same traffic
+with WR_HIGH 16, WR_LOW 4 and AGE_CAP 255. Every port streams 384 line reads
+over the lower eight column pairs of row 0 in every bank, and its writes go to
+the upper eight, so they are row hits too. A first group of 12 write lines
+waits 200 cycles, and the hold test fails on any WR of the PC in that time.
+A second group of 8 lines then takes the queue to 20, and the stop test
+expects a batch of 32 WR (16 lines, give or take one) before the next RD.
+With WR_HIGH 1 and WR_LOW 0 programmed, the hold test saw 24 WR in the hold
+and failed. The stop test fails on the design (see the README's known
+issues).
+
+``top_long_burst_small`` sends INCR writes and reads of 65 to 256 beats, both
+ends included, with random sizes that keep each burst inside its 4 KB page and
+with backpressure on every channel. Every page is then read back as one burst
+of 256 beats of 16 bytes, and the reference model checks every beat. A copy
+whose model wrapped the beat count at 64 failed with 2,810 errors.
+
 Assertions
 ----------
 

@@ -150,6 +150,12 @@ task automatic run_named_test(string name);
     "pwr_up_wait": test_pwr_up_wait();
     "review_collide": test_review_collide();
     "review_collide_events": test_review_collide_events();
+    "map_hash": test_map_hash();
+    "error_log": test_error_log();
+    "bank_group": test_bank_group();
+    "batch_hold": test_batch(0);
+    "batch_stop": test_batch(1);
+    "long_burst": test_long_burst();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
