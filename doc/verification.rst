@@ -158,6 +158,92 @@ Every write read back its value. PREADY is first high at edge 5, as the
 register description states, and a transfer whose setup phase follows the
 release takes its one wait state (the last row).
 
+Release soak
+~~~~~~~~~~~~
+
+Before the release we ran the top-level tests that draw random traffic again
+on seeds that no list uses, looking for data corruption and hangs that the
+fixed seeds miss. Each run kept the plusargs of its list line and changed only
+the seed. The runs went through the runner of ``make test`` with a private list,
+on revision 9b24cf7, two at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests (one run per seed)
+     - Seeds
+     - Runs
+     - Cycles
+     - Result
+   * - small
+     - ``top_random`` 6, ``top_random_s2`` 2, ``top_perf_random`` 3, ``top_reset`` 3, ``top_reset_edges`` 2, ``sched_storm`` 3, ``sched_mix`` 3, ``sched_storm_reset`` 2, ``sched_mix_reset`` 2, ``sched_refresh`` 2, ``sched_slow_set2``, ``top_refresh_modes`` 2, ``top_refi_change_refpb``, ``top_mrs_saturated`` 2, ``top_train_mix`` 2, ``top_train_deskew_periodic`` 2, ``top_pwr_self_refresh``, ``top_pwr_down_refresh``, ``top_grant_same_cycle``, ``top_rmw_fill`` 2, ``top_exclusive``, ``top_raa_rfm_rfm1_arfm1_l3``, ``top_pickq_deskew``
+     - 1001 to 1046
+     - 46
+     - 376,779
+     - 44 passed, 2 failed
+   * - small
+     - ``top_pwr_race_pde``, ``top_pwr_race_sre``, ``top_pwr_sr_update``, ``top_train_update_race``, ``top_refi_change_1500_refab``, ``sched_starve_refpb``, ``top_grant_spill``, ``top_relief_batch``, ``top_wake_stream_refpb``, ``top_arfm_retarget``, ``top_dbi_srx``, ``top_reset_first_edge``, ``top_pwr_reset_pd``, ``top_train_reset_deskew``, ``top_ordering``, ``top_random`` 3
+     - 1101 to 1118
+     - 18
+     - 123,280
+     - 18 passed
+   * - large
+     - ``top_random`` 6, ``top_random_s2`` 2, ``top_perf_random`` 2, ``top_reset`` 2, ``top_reset_edges`` 2, ``sched_storm`` 3, ``sched_mix`` 3, ``sched_storm_reset`` 2, ``sched_mix_reset``, ``sched_refresh`` 2, ``sched_slow_set3``, ``top_refresh_modes``, ``top_refi_change_1500_refpb``, ``top_mrs_saturated`` 2, ``top_train_mix`` 2, ``top_train_deskew_periodic``, ``top_pwr_self_refresh``, ``top_pwr_down_refresh_pb``, ``top_arfm_change``, ``top_grant_same_cycle``, ``top_rmw_fill``, ``top_exclusive``, ``top_pickq_deskew``
+     - 2001 to 2040
+     - 40
+     - 276,200
+     - 40 passed
+
+No run returned wrong read data, lost, duplicated or misordered a response,
+gave a wrong response code, hung or broke a rule of the channel model, and no
+run ended with a burst still open. The two failures are ``top_perf_random`` on
+seeds 1010 and 1011, where one port reached 89.7% and 89.4% of the activate
+bound. They repeat when run alone and are the miss of the known issue of
+``top_perf_random_s2_small``. The large build's runs of that test reached
+92.3% to 94.6%. No soak seed was added to the lists.
+
+We also checked that the data checks can fail. A copy of the channel model,
+outside the project, returns the burst of the neighbouring column for the
+first host read after a chosen event whose two bursts differ. We ran it in 23
+tests of the small build, and the reference model flagged the wrong byte in
+each of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event before the read
+     - Tests that failed on it
+   * - any read
+     - ``top_random``, ``top_rmw_fill``, ``top_ecc_pins`` (with one pin failed by injection)
+   * - SRX
+     - ``top_dbi_srx``, ``top_pwr_sr_idle``, ``top_pwr_sr_update``
+   * - PDX
+     - ``top_pwr_down``, ``top_pwr_down_share``, ``top_wake_stream_refpb``
+   * - first MRS after initialization
+     - ``top_mrs_saturated``, ``sched_slow_set2``
+   * - deskew window or WDQS-to-CK alignment
+     - ``top_train_deskew_periodic``, ``top_train_wdqs``, ``top_train_mix``
+
+Every read and write response goes through the reference model, but some
+reads have no expected value or cannot tell a wrong burst. In
+``top_pwr_self_refresh``, ``top_pwr_down_refresh``, ``top_pwr_race_sre``,
+``top_pwr_raasrf_edge``, ``top_pwr_sr_stays``, ``top_pwr_residency_refab``,
+``top_refresh_wake_refab``, ``top_refi_change_refpb`` and
+``top_train_deskew_example`` no read after the event found a burst that
+differs from its neighbour's, as with two never-written zero bursts. The
+planted fault changed nothing there, and a wrong burst after the event would go
+unseen in these tests. The acceptance runs
+(``top_perf_random``, ``top_perf_sequential``) read DRAM that was neither
+filled nor written. About 98% of their beats return SLVERR with poison, which
+the model allows for unknown data, and the other beats have no expected value,
+so these tests compare no read data. The count of bytes compared that a test
+prints includes bytes without an expected value. After a reset the model
+forgets memory, because the DRAM is reset too, so a read of a line not written
+since is not compared. A test passes with bursts still open unless it waits for
+them itself. At the top level the ECC check symbols on the pins are checked
+only through the read back, not against the code itself.
+
 Assertions
 ----------
 
