@@ -194,10 +194,16 @@ on revision 9b24cf7, two at a time.
      - 40
      - 276,200
      - 40 passed
+   * - large
+     - ``top_pwr_race_sre``, ``top_pwr_sr_update``, ``top_train_update_race``, ``top_refi_change_1500_refab``, ``sched_starve_refpb``, ``top_grant_spill``, ``top_relief_batch``, ``top_wake_stream_refpb``, ``top_arfm_retarget``, ``top_dbi_srx``, ``top_reset_first_edge``, ``top_ordering``
+     - 2101 to 2112
+     - 12
+     - 78,023
+     - 12 passed
 
-No run returned wrong read data, lost, duplicated or misordered a response,
-gave a wrong response code, hung or broke a rule of the channel model, and no
-run ended with a burst still open. The two failures are ``top_perf_random`` on
+The 116 runs took 854,282 cycles in all. No run returned wrong read data,
+lost, duplicated or misordered a response, gave a wrong response code, hung or
+broke a rule of the channel model, and no run ended with a burst still open. The two failures are ``top_perf_random`` on
 seeds 1010 and 1011, where one port reached 89.7% and 89.4% of the activate
 bound. They repeat when run alone and are the miss of the known issue of
 ``top_perf_random_s2_small``. The large build's runs of that test reached
