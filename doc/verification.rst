@@ -227,9 +227,24 @@ aims are missed. Other work loaded the machine during part of the run.
      - 10
      - passed
 
-The test step is most of the time. Every test of the lists runs in the
-simulator, and a top-level test of the large build takes 50 s to 200 s of
-processor time. Its time has not been cut yet.
+The test step is most of the time, and nearly all of it is the top-level
+tests of the large build. In the ``make test`` results of that run, they
+took 15,231 s for 1.15 million simulated cycles (13.3 ms per cycle), while
+those of the small build took 2,312 s for about as many cycles (2.0 ms per
+cycle). A large-build test costs about as much per cycle when the ports are
+idle as under full traffic.
+
+We looked for the time in the testbench with single runs outside ``make``,
+on copies of the testbench with parts of its work switched off by a
+plusarg. Skipping the channel models' timing checks, the deskew skew of the
+data lanes, the command decoders and the cover counts left a random test of
+the large build at 167 s against 152 s with everything on, and turning the
+assertions off did not lower it either. Repeated identical runs of that test
+took 86 s to 139 s on the loaded machine. Other thread counts and self-check
+levels of the simulator gave the same logs but no steady saving, and copying
+a compiled build for each test costs well under a second. The time is spent
+simulating the controller itself, so the testbench changes we could make
+without weakening a test would not bring the step near its aim.
 
 Proofs
 ------
