@@ -805,7 +805,7 @@ ran random traffic on a few lines, far denser than in the earlier tests: with
 its line or needs an RMW fill.
 
 No fault of the RTL was shown. The rows below are the suspected faults that
-we worked through and found safe, and two cases where the testbench rejects
+we worked through and found safe, and three cases where the testbench rejects
 a legal outcome. These runs passed:
 
 .. list-table::
@@ -835,6 +835,9 @@ a legal outcome. These runs passed:
    * - ``top_review_collide_small``
      - ``+BURSTS=600 +DESKEW=1``
      - 51, 52
+   * - ``top_review_collide_fixed_small``
+     - as listed (600 bursts, FIXED bursts kept)
+     - 1, 3
    * - ``top_review_collide_large``
      - as listed (200 bursts)
      - 1 to 3
@@ -863,8 +866,8 @@ a legal outcome. These runs passed:
    * - Y1
      - Port 0, a FIXED write of four 8 B beats at 0xCD. Beat 0 writes 0x7B to byte 0xCE and merges into an open entry of line 0xC0, which is picked before beat 1 arrives, so beats 1 to 3 go to a new entry that waits for it. Beat 2 writes 0xCB to byte 0xCE. Two reads of the line, accepted 10 and 13 cycles before the burst's AW and still queued, issue between the two WRs and return 0x7B. The reference model takes only the last beat of a FIXED write as its data, expects 0x14 or 0xCB and fails the test.
      - none in the RTL, low in the testbench
-     - No RTL change. Each beat is a line insert of its own, and the interface's table lets a read that meets a write return the old or the new bytes of each line, so a read ordered between two beats may return the earlier beat. The reference model should accept the bytes of every beat of an overlapping write that is newer than its snapshot, and the interface document could say so for FIXED bursts.
-     - ``top_review_collide_fixed_small`` (seed 1, 600 bursts, marked xfail: got 7B, want 14)
+     - No RTL change. Each beat is a line insert of its own, and the interface's table lets a read that meets a write return the old or the new bytes of each line, so a read ordered between two beats may return the earlier beat. The reference model now accepts, byte by byte, the old value or the value of any beat of an overlapping write that is newer than its snapshot, and the interface document states the rule for FIXED bursts below its ordering table. With the read data changed to 7C at byte 0xCE the model still fails the test.
+     - ``top_review_collide_fixed_small`` (seed 1, 600 bursts), which now passes. Seeds 2 and 4 fail on the case of row Y8.
    * - Y2
      - Write beats in every cycle and an RMW fill in every cycle on one port. Fills take the write-buffer port first, so W writes queue behind them, and the port queue holds four entries.
      - high, if reachable
@@ -895,3 +898,8 @@ a legal outcome. These runs passed:
      - none in the RTL, low in the testbench
      - No RTL change. The controller keeps the old tRTW until its commit, and the device keeps the old RL and WL until the MRS, so both WRs are legal. The testbench helper gives the channel model the new timing set before it requests the update. The list runs keep RL - WL at that of the standard set.
      - ``top_review_collide_events_*``
+   * - Y8
+     - Small build, seed 2 of ``top_review_collide_fixed_small``. Port 0 sends an exclusive FIXED read of four 1 B beats at 0x3B4 and gets EXOKAY, and an exclusive FIXED write of four 1 B beats at 0xFC answers OKAY, after which a read returns the older 0x32 at 0xFC. The reference model treats an exclusive FIXED burst of more than one beat as a normal access, so it wants OKAY on the read and the write's 0x00 at 0xFC. Seed 4 fails on an exclusive FIXED read at 0x380 in the same way.
+     - none in the RTL, low in the testbench
+     - Open. The interface's table makes only an access over 128 B or misaligned a normal one, so both answers are legal exclusive outcomes and the reference model is stricter than the document. The document does not say which bytes a FIXED exclusive read reserves (the beat's bytes or the burst's total size), and the model needs that rule before it can follow.
+     - ``top_review_collide_fixed_excl_small`` (seed 2, marked xfail)

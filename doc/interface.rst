@@ -700,3 +700,9 @@ and a write line can be inserted in the same cycle.
      - if the burst is not fully written by merged writes when the old data arrives, nothing is written, every write merged into that line answers SLVERR, and later reads return the old data poisoned
    * - Partial write to never-written memory without the initialization fill
      - as above, so software must either enable the fill or write whole 32 B bursts first
+
+Each beat of a FIXED write burst is a write of its own to the same line, and
+the table above applies to each of them. A read that meets such a burst
+therefore returns the line as it stood before the burst or after any one of
+its beats. For example, a read ordered between beats 0 and 1 of a four-beat
+FIXED burst returns the bytes that beat 0 wrote, not those of beat 3.

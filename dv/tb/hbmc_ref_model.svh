@@ -26,7 +26,7 @@ class hbmc_ref_model;
   // come back in, so each byte keeps the value of the answered write that is
   // latest in AW order, and that write's order key. A read may return that
   // value as it stood at AR, or the data of a write later in AW order that
-  // was in flight during the read. Bytes we cannot know (DRAM never written
+  // was in flight during the read (any beat of a FIXED one). Bytes we cannot know (DRAM never written
   // without the fill, writes cut by a reset) are not compared.
   byte unsigned mem[MAX_PORTS][longint unsigned];
   longint mem_order[MAX_PORTS][longint unsigned];
@@ -446,6 +446,22 @@ class hbmc_ref_model;
     return found;
   endfunction
 
+  // Each beat of a FIXED burst is a line write of its own, so a read ordered
+  // between two of them sees the earlier beat. Any beat that wrote the byte
+  // with this value will do.
+  function bit write_beat_wrote(axi_burst w, longint unsigned addr, byte unsigned value);
+    int lo;
+    int hi;
+    longint unsigned line;
+    for (int i = 0; i <= int'(w.len); i++) begin
+      w.beat_lanes(i, lo, hi);
+      line = longint'(w.beat_line_addr(i));
+      if (addr < line + lo || addr > line + hi) continue;
+      if (w.wstrb[i][addr-line] && w.wdata[i][8*(addr-line)+:8] == value) return 1;
+    end
+    return 0;
+  endfunction
+
   function bit write_pending_on(int port, longint unsigned half, axi_burst b);
     foreach (b.overlapping[k]) if (write_touches_half(b.overlapping[k], half)) return 1;
     return 0;
@@ -520,10 +536,10 @@ class hbmc_ref_model;
            "%s beat %0d: RRESP %0d RUSER %0d, want %0d", b.describe(), beat, resp, user, ok_resp));
 
     // Data, byte by byte over the beat's lanes. A write in flight that is
-    // older in AW order than the one the byte held at AR is already overtaken.
+    // older in AW order than the one the byte held at AR is already overtaken,
+    // and a newer one may show any of its beats.
     for (int k = lo; k <= hi; k++) begin
       byte unsigned got;
-      byte unsigned value;
       bit ok;
       int index;
       got = b.rdata[beat][8*k+:8];
@@ -532,7 +548,7 @@ class hbmc_ref_model;
       foreach (b.overlapping[w]) begin
         if (ok) break;
         if (write_order(b.overlapping[w]) <= snapshot_order[b][index]) continue;
-        if (write_byte(b.overlapping[w], line + k, value) && value == got) ok = 1;
+        if (write_beat_wrote(b.overlapping[w], line + k, got)) ok = 1;
       end
       checked_bytes++;
       if (!ok) begin
