@@ -847,6 +847,9 @@ a legal outcome. These runs passed:
    * - ``top_review_collide_events_small``
      - as listed; ``+WL_GAP=4``
      - 1 to 3; 3 to 6
+   * - ``top_review_collide_events_gap_small``
+     - as listed (``+WL_GAP=10``)
+     - 3
    * - ``top_review_collide_events_large``
      - as listed
      - 3
@@ -896,8 +899,8 @@ a legal outcome. These runs passed:
    * - Y7
      - Small build, seed 3 of ``top_review_collide_events_small`` with ``+WL_GAP=10``: an update of channel 0 to RL 17 and WL 7 while traffic runs, which raises tRTW from 12 to 14 CK. The channel model reports two WRs 2 CK early after a RD, at T3561 and T3578, while the update's MR1 and MR2 follow at T3637 and T3645.
      - none in the RTL, low in the testbench
-     - No RTL change. The controller keeps the old tRTW until its commit, and the device keeps the old RL and WL until the MRS, so both WRs are legal. The testbench helper gives the channel model the new timing set before it requests the update. The list runs keep RL - WL at that of the standard set.
-     - ``top_review_collide_events_*``
+     - No RTL change. The controller keeps the old tRTW until its commit, and the device keeps the old RL and WL until the MRS, so both WRs are legal. The testbench helper gave the channel model the new timing set before it requested the update. It now hands the set over when it reads UPDATE_BUSY low, at most one register read after the commit, where every bank is closed, and the model takes RL and WL from the MRS as before. With the controller given a tRTW 2 CK below the model's, the same run still reports WRs 2 CK early after the commit.
+     - ``top_review_collide_events_gap_small`` (seed 3, ``+WL_GAP=10``), ``top_review_collide_events_*`` and every other test that commits a set through the helper
    * - Y8
      - Small build, seed 2 of ``top_review_collide_fixed_small``. Port 0 sends an exclusive FIXED read of four 1 B beats at 0x3B4 and gets EXOKAY, and an exclusive FIXED write of four 1 B beats at 0xFC answers OKAY, after which a read returns the older 0x32 at 0xFC. The reference model treats an exclusive FIXED burst of more than one beat as a normal access, so it wants OKAY on the read and the write's 0x00 at 0xFC. Seed 4 fails on an exclusive FIXED read at 0x380 in the same way.
      - none in the RTL, low in the testbench

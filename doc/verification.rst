@@ -30,8 +30,13 @@ HBM3 channel model (``dv/models``)
    violation is an ``$error``, so a test with a violation fails. Its header
    lists the decisions taken where the documents leave room.
    The testbench gives it the timing set. A test that commits a new set under
-   traffic hands it over at the first PREab of the update, because from there
-   to the commit the channel is quiesced and refresh starts are held.
+   traffic hands it over when it reads UPDATE_BUSY low, at most one register
+   read after the commit. Every bank is closed at the commit, and the first RD
+   or WR needs an ACT and tRCD after it, which take longer than that read, so
+   it is checked against the new set. RL and WL change at their MRS, as in
+   the device. The grant tests hand the set over at the update's
+   first PREab instead, because from there to the commit the channel is
+   quiesced and refresh starts are held.
 
 Reference model (``dv/tb``)
    Keeps the reference memory of each port and the outstanding transactions.
@@ -108,7 +113,7 @@ Test levels
      - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, a conflicting read under urgent REFpb against a bound computed from the registers, resets in each
    * - ``review.list``
      - ``chw_hbmc``
-     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP
+     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW)
 
 Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator

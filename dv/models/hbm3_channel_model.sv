@@ -46,11 +46,10 @@
 //   RAA.
 // - A new tREFI keeps the time since the last charge, as the interface
 //   document gives it for a commit, and a time that already holds the new
-//   tREFI is charged once at the change. The testbench passes the timing just
-//   before it requests the update, so the model takes the change up to one
-//   update ahead of the commit. A shorter tREFI is then charged slightly
-//   early. A longer one misses a charge that the old tREFI places inside
-//   the update, so the model lags by one obligation until its next charge.
+//   tREFI is charged once at the change. The testbench passes the timing
+//   when it reads UPDATE_BUSY low, a few cycles after the commit. A shorter
+//   tREFI is then charged up to that late, and the old tREFI can still make
+//   one charge in those cycles.
 // - A rolling tREFI holds the refreshes paid at halves in (now - tREFI, now],
 //   with the tREFI in force at each moment, as the specification gives it. A
 //   payment leaves once it is one tREFI old, and a rise does not bring it

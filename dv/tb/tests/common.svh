@@ -322,9 +322,11 @@ task automatic write_timing_set(timing_t t);
   apb.write(REG_T_BG_SEL, {28'd0, t.bg_sel[1], t.bg_sel[0]});
 endtask
 
-// Commits a timing set and MR0, MR1 and MR2 to one channel and waits for
-// the update to finish; traffic may keep running meanwhile
+// Commits a timing set and the MR shadows to one channel and waits for the
+// update to finish; traffic may keep running meanwhile
 task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
+  bit [31:0] value;
+  int waited;
   write_timing_set(t);
   apb.write(reg_mr(channel, 0), mr0);
   apb.write(reg_mr(channel, 1), t.wl);
@@ -332,11 +334,22 @@ task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
   apb.write(reg_mr(channel, 3), t.ap_wr);
   apb.write(reg_mr(channel, 4), t.ap_ras);
   apb.write(reg_mr(channel, 6), t.ap_rtp);
-  channels[channel].set_timing(t);
-  channel_timing[channel] = t;
   apb.write(REG_UPDATE, 32'(1) << channel);
   repeat (4) @(posedge clk);
-  wait_status(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + channel), 0, 50_000, "update");
+
+  // The controller keeps the old set until its commit, so the channel model
+  // gets the new one only when UPDATE_BUSY reads low. That is at most one
+  // register read after the commit, and every bank is closed there, so no RD
+  // or WR can come before the hand-over. RL and WL follow the MRS in the model.
+  waited = 0;
+  do begin
+    apb.read(REG_STATUS, value);
+    waited += 3;
+  end while (value[STATUS_UPDATE_BUSY_SHIFT+channel] && waited < 50_000);
+  if (value[STATUS_UPDATE_BUSY_SHIFT+channel])
+    tb_fail($sformatf("update of channel %0d: STATUS %h after %0d cycles", channel, value, waited));
+  channels[channel].set_timing(t);
+  channel_timing[channel] = t;
 endtask
 
 function automatic timing_t timing_with_latency(int rl, int wl);

@@ -96,10 +96,8 @@ endtask
 
 // Rounds of collisions over 32 lines, each followed by an update of channel
 // 0, a self-refresh request, an ARFM change or nothing, with power-down
-// after 24 idle cycles. The updates keep RL - WL at 8, as in the standard
-// set, because the channel model takes a new tRTW from the testbench at once
-// while the controller keeps the old one until its commit. +WL_GAP changes
-// that difference.
+// after 24 idle cycles. +WL_GAP sets RL - WL in the updates (8 by default,
+// as in the standard set), and with it tRTW.
 task automatic test_review_collide_events();
   int rounds;
   int wl_gap;
