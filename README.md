@@ -79,19 +79,11 @@ and the reference model every response in all of them. A test name ending in
 | Power-down and self-refresh, with parity-valid NOPs through tXP and tXS | `chw_pwr` | `top_pwr_down_*`, `top_pwr_sr_idle_parity_*`, `top_pwr_self_refresh_*` |
 | Refresh debt carried across self-refresh, RAA cleared after a stay of tRAASRF, refresh owed in power-down paid in one wake | `chw_refresh_pc`, `chw_pwr` | `top_pwr_self_refresh_*`, `top_pwr_raasrf_edge_*`, `top_refresh_wake_*` |
 | No port accepts a transfer in reset, and every port accepts from the first cycle the interface allows after it | every unit, `chw_reset_sync` | `top_reset_*`, `top_reset_edges_*`, `top_reset_first_edge_*` |
-
-The features below are built but checked only in unit testbenches (see the
-known issues). Every top-level test runs the reset address map, none has the
-device report a SEV code or a CA parity error, and none checks the batch
-direction.
-
-| feature | unit | unit test |
-| --- | --- | --- |
-| Address map by register-selected bits with an XOR bank hash | `chw_addr_map`, `chw_csr_map_check` | `axi_random_*` |
-| Read/write batches switched on the watermarks | `chw_txq` | `txq_act_order_*` |
-| INCR bursts longer than 64 beats | `chw_axi_burst_split`, `chw_axi_rd_split` | `axi_random_*` |
-| SEV codes logged | `chw_rdp`, `chw_csr` | `rdp_capture_route*` |
-| AERR logged | `chw_csr` | `csr_regs_*` |
+| Address map by register-selected bits with an XOR bank hash | `chw_addr_map`, `chw_csr_map_check` | `top_map_hash_*` |
+| Read/write batches switched on the watermarks (the stop at WR_LOW overshoots, see the known issues) | `chw_txq` | `top_batch_hold_small` |
+| INCR bursts of 65 to 256 beats | `chw_axi_burst_split`, `chw_axi_rd_split` | `top_long_burst_small` |
+| SEV codes and CA parity errors (AERR) logged with counts, last entry and interrupt status | `chw_rdp`, `chw_csr` | `top_error_log_small` |
+| Programmable bank-group bits, with tCCDL and tWTRL on the selected groups | `chw_bank_timer`, `chw_csr` | `top_bank_group_small` |
 
 ## Running
 
@@ -294,28 +286,40 @@ a test, a probe, or a review of the design or of its tests.
   once after a map change must wait a cycle (`top_train_reserved_row_*`
   failed on this after the read beat register mapped requests a cycle
   earlier).
-- The select and XOR registers of the address map are checked only in the
-  AXI port's unit bench (`axi_random_*`), which programs random bit
-  permutations and hash masks. Every top-level test runs the reset map, so
-  at the top level only the reset values carry traffic, and `top_apb_*`
-  reads them back.
-- SEV codes and AERR reach the error logs only in unit benches
-  (`rdp_capture_route*`, `csr_regs_*`). The channel model can inject SEV
-  codes but no top-level test does, and it raises AERR only when the
-  controller's own APAR is wrong.
-- The bank-group bits of T_BG_SEL run only at their reset value in every
-  simulation of the command path and the queues. The register bench checks
-  only that a written value reaches the shadow set.
+- `top_batch_stop_small` fails (marked xfail). A write batch started at
+  WR_HIGH runs 4 to 5 lines past WR_LOW while reads are eligible: with
+  WR_HIGH 16, WR_LOW 4 and 20 write lines queued, 40 WR go before the next
+  read where the specification's rule gives 32 (34 and 32 against 24 at
+  WR_LOW 8). The overshoot is about the depth of the issue window.
+  `top_batch_hold_small` shows that writes are held below WR_HIGH.
+- `top_review_collide_fixed_excl_small` fails (marked xfail). The port
+  answers an exclusive FIXED burst of more than one beat as exclusive, while
+  the reference model takes it as a normal access. The interface document
+  does not say which bytes such a read reserves, so the model cannot follow
+  until that rule is written (design review, row Y8).
 - Across channels, the ARFM change's wait for RAA to reach zero everywhere is
   checked only by an assertion on the refresh units' own zero flags
   (`chw_recfg_arfm_checker`). Each channel model checks its own RAA at its
   MR8 write, so `top_arfm_change_large` would not see an MR8 that goes out
   while another channel's RAA is wrongly flagged zero.
-- Read/write batching on the watermarks is checked in the queue bench
-  (`txq_act_order_*`). At the top level `sched_mix_*` checks only that both
-  turnaround directions occur, which would also hold without batching.
-- INCR bursts longer than 64 beats run only in the AXI port's unit bench
-  (`axi_random_*`). The top-level tests use at most 64 beats.
+- `top_perf_random_small` also misses 90% of the activate bound on soak
+  seeds 1010 (89.7%) and 1011 (89.4%), for the same reason as
+  `top_perf_random_s2_small`.
+- The throughput tests (`top_perf_*`) compare no read data. They read
+  memory that was neither filled nor written, about 98% of their beats
+  return SLVERR with poison, which the reference model accepts for unknown
+  data, and the other beats have no expected value. The count of bytes
+  compared that a test prints includes such bytes.
+- In nine power, refresh and training tests (listed under Release soak in
+  `doc/verification.rst`) every read after the SRX, PDX, MRS or training
+  window finds a burst equal to its neighbour's, so a read of the wrong
+  column there would not be seen. A planted fault of that kind was caught
+  by 14 other tests.
+- A test passes with bursts still open unless it waits for them itself,
+  because the testbench's final pass step does not check that every port is
+  idle.
+- At the top level the ECC check symbols on the pins are checked only by
+  reading the data back, not against the code itself.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
