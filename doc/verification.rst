@@ -1617,11 +1617,9 @@ It runs outside CI. The programs behind each step are listed in
 Layout
 ~~~~~~
 
-Both builds are far past the 40,000 cells above which a block is laid out unit
-by unit or at reduced sizes. Synthesis gives 459,248 cells for the small build
-(``make gatelevel``) and over three million for the large one
-(``make synth``). We lay out the units of the small build one at a time, each
-with the parameters that the small build gives it (one channel, no SID bits,
+Both builds are far past the 40,000 cells above which a block is laid out
+unit by unit or at reduced sizes (see Synthesis for their sizes). We lay out
+the units of the small build one at a time, each with the parameters that the small build gives it (one channel, no SID bits,
 32-entry queues), because that is both the smallest size the design is built
 at and the build that the gate-level tests run. Every unit is synthesized at
 the slow corner, placed and routed with the ASAP7 RVT cells and the
@@ -1641,7 +1639,7 @@ without its time line or an equivalence check that did not pass fails the
 table, and so does any unmet check.
 
 Port delays count from the clock at the registers. A unit's registers get
-the clock some 40 ps to 330 ps after its clock port, depending on the corner
+the clock some 40 ps to 410 ps after its clock port, depending on the corner
 and the unit's size, and the units on the other side of each port hang on
 the same tree. So every port delay is taken against a virtual clock,
 ``clk_registers``, of the same period, whose source latency runs from the
@@ -1655,14 +1653,14 @@ trees, and the repairs work against this safe bound. Sign-off then times
 each corner with the latency of that corner's own tree. The common 800 ps
 budget and the crossing budgets keep their values.
 
-For example, the register behind ``pack_train_rfc_busy[1]`` in
-``chw_slot_pack`` (revision 467285c) gets the clock 216 ps after the port at
-WC, and the flag reaches the port at 352 ps. It must be valid 200 ps after
-the edge at the receiving registers, and the earliest register of the WC
-tree sees the edge at 200 ps, so the flag is due at 400 ps and meets by
-48 ps. Against the span of both corners it would be due at 315 ps, because
-the BC tree starts at 115 ps, and it would miss by 37 ps. The flow's own
-reports of this unit show that miss, since they time against the span.
+For example, the register behind ``pack_train_rfc_busy[0]`` in
+``chw_slot_pack`` gets the clock 191 ps after the port at WC, and the flag
+reaches the port at 326 ps. It must be valid 200 ps after the edge at the
+receiving registers, and the earliest register of the WC tree sees the edge
+at 174 ps, so the flag is due at 374 ps and meets by 48 ps. Against the span
+of both corners it would be due at 295 ps, because the BC tree starts at
+95 ps, and it would miss by 31 ps. The flow's own reports of this unit show
+that miss, since they time against the span.
 
 The sign-off report (``6_signoff.rpt``) writes each corner's earliest and
 latest arrival, the latency that the timer held for that corner, read back
@@ -1682,11 +1680,23 @@ timer passes over it at BC.
 
 ``make pnr-large-UNIT`` lays out a unit at the large build's parameters
 wherever they differ from the small build's, in ``build/pnr/UNIT_large``,
-and ``make pnr-large`` runs all eight such units. ``make pnr-small-build``
-lays out the whole small build in one run, so that the crossings between
-units are timed in one layout. At 485,000 cells it places for wire length
-and routability only, and leaves timing to the repairs after placement and
-after the clock tree (``pnr_small_build_settings`` in the ``Makefile``).
+and ``make pnr-large`` runs all eight such units. ``chw_train`` takes
+``SID_BITS`` but none of its logic depends on it, so its layout at the large
+build's parameters is the same as at the small build's. At four channels
+``chw_csr`` has 5,458 ports, which need a die edge of 524 um where a core at
+the common 45% utilization gives 370 um, so its die is drawn at 20%
+(``pnr_large_settings_chw_csr`` in the ``Makefile``).
+
+``make pnr-small-build`` lays out the whole small build in one run, so that
+the crossings between units are timed in one layout. For a design of this
+size ``pnr_small_build_settings`` in the ``Makefile`` turns timing-driven
+global placement off, because it took 16 of the first 38 minutes of layout
+on revision badf047. The placer then works on wire length and routability
+alone, and timing is left to the repairs after placement and after the clock
+tree. The intermediate stage reports, the last-gasp repair and the repair
+after global routing are skipped as well, because each of them times the
+whole design again. The clock tree stage is then by far the longest, since
+its repair starts from a placement that was not driven by timing.
 
 Equivalence
 ~~~~~~~~~~~
@@ -1721,19 +1731,21 @@ performance tests reads signals inside the RTL, so it is left out under
 Results
 ~~~~~~~
 
-These runs used the RTL of the revision in each row (the last commit that
-changed ``rtl/``) and the constraints of this revision. Slacks are the
-worst, in picoseconds, each corner timed with its own tree, and the total
-negative slack follows where there is any. The clock tree column gives the
-earliest and latest arrival of ``clk`` at a register, which is also the port
-clock's latency at that corner. Runs were made two at a time, each on two
-router threads and two synthesis threads, on a machine shared with other
-work. The runs of revision c416e81 were made three at a time, the whole
-small build on four router threads and three synthesis threads and each
-unit on one of each. The layout cell count includes the clock tree, taps,
-ties and the buffers of timing repair. The wall time is the sum of the
-layout stages as ``scripts/layout_report.py`` prints it, without synthesis
-or the equivalence check, and was not kept for the older runs.
+These runs used the RTL of revision 05ebae8, the last commit that changed
+``rtl/``, with the constraints and layout settings of this revision. Slacks
+are the worst, in picoseconds, each corner timed with its own tree, and the
+total negative slack follows where there is any. The clock tree column gives
+the earliest and latest arrival of ``clk`` at a register, which is also the
+port clock's latency at that corner. The layout cell count includes the clock
+tree, taps, ties and the buffers of timing repair. The wall time, in minutes
+and seconds, is the sum of the layout stages as ``scripts/layout_report.py``
+prints it, without synthesis or the equivalence check.
+
+The runs were made two at a time, each with two router threads, two
+synthesis threads and two threads for the equivalence check
+(``NUM_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2``). The machine was shared
+with other work, including the layout of the whole small build, so the wall
+times are only a rough guide.
 
 .. list-table::
    :header-rows: 1
@@ -1750,392 +1762,161 @@ or the equivalence check, and was not kept for the older runs.
      - Equivalence
      - Layout wall time
      - Target
+   * - ``chw_refresh`` (``SID_BITS=0``)
+     - 05ebae8
+     - 8,494, 9,708
+     - 111.7
+     - 62.5
+     - 303.4
+     - 15.9
+     - 113 to 128, 60 to 70
+     - 0, 0
+     - pass
+     - 2:27
+     - ``pnr-chw_refresh``
+   * - ``chw_recfg`` (``NUM_CHANNELS=1``)
+     - 05ebae8
+     - 2,371, 3,697
+     - 326.5
+     - 57.6
+     - 375.5
+     - 20.5
+     - 95 to 106, 51 to 58
+     - 0, 0
+     - pass
+     - 0:45
+     - ``pnr-chw_recfg``
+   * - ``chw_csr`` (``NUM_CHANNELS=1``, ``SID_BITS=0``, ``QUEUE_DEPTH=32``)
+     - 05ebae8
+     - 9,606, 13,258
+     - 704.1
+     - 59.9
+     - 970.0
+     - 17.2
+     - 142 to 159, 76 to 86
+     - 0, 0
+     - pass
+     - 2:55
+     - ``pnr-chw_csr``
    * - ``chw_pwr``
-     - badf047
-     - 762, 1,178
-     - 570.3
-     - 54.2
-     - 901.0
-     - 17.7
-     - 76 to 84, 40 to 45
+     - 05ebae8
+     - 771, 1,190
+     - 598.1
+     - 58.3
+     - 917.6
+     - 19.5
+     - 84 to 92, 44 to 48
      - 0, 0
      - pass
-     - not kept
+     - 0:33
      - ``pnr-chw_pwr``
-   * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - badf047
-     - 60,559, 87,470
-     - 120.3
-     - 50.5
-     - 269.1
-     - 10.9
-     - 182 to 259, 108 to 152
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-chw_axi_port``
    * - ``chw_wdp``
-     - e240bcc
-     - 34,759, 41,629
-     - 258.3
-     - 62.8
-     - 369.2
-     - 17.3
-     - 182 to 201, 101 to 113
+     - 05ebae8
+     - 34,787, 41,757
+     - 276.9
+     - 61.8
+     - 375.5
+     - 16.9
+     - 181 to 200, 103 to 114
      - 0, 0
      - pass
-     - not kept
+     - 6:58
      - ``pnr-chw_wdp``
    * - ``chw_rdp`` (``SID_BITS=0``)
-     - e240bcc
-     - 36,703, 45,790
-     - 203.4
-     - 61.3
-     - 721.3
-     - 14.2
-     - 176 to 201, 97 to 117
+     - 05ebae8
+     - 36,695, 45,378
+     - 195.6
+     - 57.8
+     - 721.5
+     - 15.8
+     - 180 to 206, 106 to 124
      - 0, 0
      - pass
-     - not kept
+     - 6:18
      - ``pnr-chw_rdp``
-   * - ``chw_train`` (``SID_BITS=0``)
-     - e240bcc
-     - 10,240, 14,039
-     - 58.9
-     - 42.5
-     - 241.8
-     - 9.6
-     - 132 to 149, 74 to 84
-     - 0, 0
-     - pass, x free
-     - not kept
-     - ``pnr-chw_train``
-   * - ``chw_csr`` (``NUM_CHANNELS=1``, ``SID_BITS=0``, ``QUEUE_DEPTH=32``)
-     - e240bcc
-     - 9,515, 13,105
-     - 496.4
-     - 58.5
-     - 871.6
-     - 14.9
-     - 129 to 147, 71 to 85
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-chw_csr``
-   * - ``chw_recfg`` (``NUM_CHANNELS=1``)
-     - e240bcc
-     - 2,250, 3,392
-     - 326.6
-     - 54.7
-     - 376.5
-     - 20.3
-     - 90 to 100, 48 to 55
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-chw_recfg``
-   * - ``chw_refresh`` (``SID_BITS=0``)
-     - 6924c52
-     - 8,444, 9,683
-     - 130.6
-     - 47.3
-     - 309.9
-     - 11.2
-     - 107 to 121, 57 to 65
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-chw_refresh``
    * - ``chw_slot_pack`` (``SID_BITS=0``)
-     - 467285c
-     - 42,251, 50,884
-     - 48.3
-     - 55.4
-     - 130.1
-     - 14.8
-     - 200 to 221, 115 to 131
+     - 05ebae8
+     - 42,087, 49,966
+     - 48.2
+     - 50.4
+     - 125.0
+     - 13.7
+     - 174 to 194, 95 to 110
      - 0, 0
      - pass
-     - not kept
+     - 10:03
      - ``pnr-chw_slot_pack``
-   * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 467285c
-     - 84,651, 99,662
-     - 111.2
-     - 64.4
-     - 679.7
-     - 19.4
-     - 238 to 265, 140 to 158
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-chw_txq``
-   * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 17cbbb1
-     - 99,472, 114,773
-     - 125.6
-     - 62.4
-     - 669.6
-     - 18.1
-     - 221 to 253, 129 to 151
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-chw_txq``
-   * - ``chw_axi_port`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - 467285c
-     - 90,173, 133,241
-     - 49.6
-     - 52.7
-     - 282.9
-     - 13.6
-     - 250 to 326, 142 to 192
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-large-chw_axi_port``
-   * - ``chw_rdp`` (``SID_BITS=2``)
-     - 467285c
-     - 39,604, 50,042
-     - 230.6
-     - 58.7
-     - 731.2
-     - 16.4
-     - 198 to 223, 115 to 134
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-large-chw_rdp``
-   * - ``chw_train`` (``SID_BITS=2``)
-     - 467285c
-     - 10,240, 14,039
-     - 58.9
-     - 42.5
-     - 241.8
-     - 9.6
-     - 132 to 149, 74 to 84
+   * - ``chw_train`` (``SID_BITS=0``)
+     - 05ebae8
+     - 10,255, 14,410
+     - 72.3
+     - 46.6
+     - 250.7
+     - 10.6
+     - 140 to 155, 76 to 86
      - 0, 0
      - pass, x free
-     - not kept
-     - ``pnr-large-chw_train``
-   * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
-     - 467285c
-     - 21,728, 35,723
-     - 364.9
-     - 64.9
-     - 796.8
-     - 19.1
-     - 186 to 206, 108 to 122
+     - 2:20
+     - ``pnr-chw_train``
+   * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
+     - 05ebae8
+     - 102,236, 118,323
+     - 107.7
+     - 53.8
+     - 678.2
+     - 13.4
+     - 240 to 273, 140 to 159
      - 0, 0
      - pass
-     - not kept
-     - ``pnr-large-chw_csr``
-   * - ``chw_recfg`` (``NUM_CHANNELS=4``)
-     - 467285c
-     - 8,900, 12,424
-     - 222.5
-     - 59.8
-     - 357.5
-     - 17.2
-     - 123 to 138, 68 to 78
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-large-chw_recfg``
-   * - ``chw_refresh`` (``SID_BITS=2``)
-     - 6924c52
-     - 28,499, 32,231
-     - 129.9
-     - 55.1
-     - 313.4
-     - 14.1
-     - 163 to 180, 92 to 107
-     - 0, 0
-     - pass
-     - not kept
-     - ``pnr-large-chw_refresh``
-   * - ``chw_slot_pack`` (``SID_BITS=2``)
-     - c416e81
-     - 97,145, 119,861
-     - 41.2
+     - 17:19
+     - ``pnr-chw_txq``
+   * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
+     - 05ebae8
+     - 59,979, 85,037
+     - 147.0
      - 53.1
-     - 124.4
-     - 14.2
-     - 300 to 324, 171 to 185
+     - 285.4
+     - 12.9
+     - 194 to 267, 118 to 160
      - 0, 0
-     - no answer in 30 min
-     - 15 min
-     - ``pnr-large-chw_slot_pack``
+     - pass
+     - 7:24
+     - ``pnr-chw_axi_port``
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - c416e81
-     - 236,335, 287,300
-     - -113.3, total -18,847.9
-     - 60.6
-     - 532.2
-     - 17.4
-     - 331 to 383, 191 to 227
+     - 05ebae8
+     - 239,012, 289,193
+     - 54.5
+     - 56.1
+     - 625.4
+     - 14.8
+     - 369 to 411, 216 to 253
      - 0, 0
-     - stopped, no answer
-     - 61 min
+     - pass
+     - 54:27
      - ``pnr-large-chw_txq``
-   * - ``chw_hbmc``, whole small build
-     - c416e81
-     - 484,963, 590,379
-     - 13.6
-     - 48.2
-     - 642.5
-     - 10.2
-     - 407 to 456, 254 to 291
-     - 0, 0
-     - no answer in 30 min
-     - 88 min
-     - ``pnr-small-build``
 
-Counting the port budgets from the registers takes most of the hold buffers
-out. On the same RTL as before, ``chw_axi_port`` now has 87,470 cells after
-layout against 134,810 under the old constraints, and it meets hold at BC by
-10.9 ps where it missed by 2.1 ps. ``chw_train`` has 14,039 cells against
-23,140, and ``chw_csr`` 13,105 against 17,856 (its RTL changed in between).
-``chw_slot_pack`` meets at both corners (see the example above), where its
-busy flags had missed setup at WC by 103.1 ps on revision a46073f.
+Every unit of the small build meets every layout check, and each of its
+routed netlists was proved equal to its RTL. The smallest margins are 48.2 ps
+of setup at WC, on the busy flags of ``chw_slot_pack`` (see the example
+above), and 10.6 ps of hold at BC in ``chw_train``.
 
-The layouts of ``chw_wdp``, ``chw_rdp``, ``chw_train`` and ``chw_recfg`` on
-revision e240bcc gave the same netlists and figures as on badf047, because
-the data path queues and the reconfiguration lane changed only in form. The
-first layouts of ``chw_pwr``, ``chw_wdp``, ``chw_rdp``, ``chw_train``,
-``chw_recfg``, ``chw_slot_pack`` and ``chw_axi_port`` on badf047 were signed
-off against the span of both corners. Their sign-off was then taken again
-on the same layouts, with each corner timed at its own tree
-(``PNR_SIGNOFF_ONLY=1``, see ``tools/README.rst``), and those are the
-figures above. The routed netlists stayed the same, byte for byte.
+``chw_txq`` at the large build's parameters now meets as well, where its
+layout of revision c416e81 missed setup at WC by 113.3 ps. Synthesis gave
+239,012 cells, 18,187 of them registers. Once the clock tree was built, the
+worst setup slack at WC was -161.4 ps on 1,479 endpoints, and the timing
+repair of that stage brought it to +59.5 ps by resizing 53,518 cells, adding
+4,966 buffers and rebuilding 7,717 cones of logic. At sign-off the worst
+path runs from the bank timers' ready input ``pack_txq_ready[187]``, with its
+800 ps port budget, through 27 cells into ``u_page.hold_bank_q[0]``, and
+meets by 54.5 ps. The last two of those cells are buffers of the hold repair.
+The next endpoints are in the page window's ``u_window.cand_q`` (62.3 ps),
+``u_page.aged_bank_q[0]`` (67.2 ps) and the write queue's ``wait_valid_q``
+(69.9 ps). The layout peaked at 4,209 MB in detailed routing. Its routed
+netlist was proved equal to the RTL in about 16 minutes, although the repair
+had rebuilt so much of its logic.
 
-``chw_txq`` was laid out twice, before its two-stage pick (467285c) and
-with it (17cbbb1), and met both times.
-
-At the large build's parameters ``chw_slot_pack`` meets every layout check,
-with 41.2 ps of setup slack at WC on the same busy flags as at the small
-build's. Its routed netlist has not been proved equal to the RTL. The first
-check found no answer within its 30 minutes and left 33,270 compare points
-undecided, with 20,671 registers in the reference against 13,862 in the
-netlist. A second check with a 60-minute budget (``EQUIV_BUDGET_S=3600``) was
-stopped by hand after 42 minutes, when the whole build's detailed routing
-needed the memory. The router's timing repair had rebuilt 886 cones of logic
-in this unit, so we laid it out once more with pin swapping off
-(``SKIP_PIN_SWAP=1``), which keeps the logic as synthesized. That layout met
-as well (119,719 cells, 40.7 ps of setup slack at WC, 14.2 ps of hold slack at
-BC, no DRC violation), but its check also ended with no answer after 30
-minutes, with 12,331 compare points undecided. Both checks report that no
-relation between the registers was found, so the rebuilt logic is not the main
-obstacle, and we kept the repair as it was. The first layout is the one in the
-table.
-
-``chw_txq`` at 64 entries and two SID bits fits at the common 45% utilization
-and routes with no DRC violation, but misses setup at WC by 113.3 ps on 266
-endpoints. The worst paths run from the read line input (``axi_txq_rd_line``,
-with its 800 ps port budget) through about 40 cells into
-``u_page.row_cand_q``, and into the activate offers of both queues
-(``u_wrq.act_offer_q`` and ``u_rdq.act_offer_q``). Synthesis already showed
-the first of these, 90 ps short by its estimate of the layout. Timing repair
-after the clock tree left 148.8 ps, so the unit needs a shorter path in the
-RTL rather than another layout setting. Note that this layout is of revision
-c416e81, and ``chw_txq`` was being changed for timing at the same time. The
-router's detailed routing of this unit peaked at 3.9 GB on one thread. Its
-first routing was stopped at 4.0 GB, by a memory limit that we had set too
-low, and the layout was continued from global routing (``PNR_RESUME=1``, see
-``tools/README.rst``), so the 61 minutes above leave out the 23 minutes of
-that first routing. Its equivalence check was stopped after 11 minutes with no
-answer yet, when the whole build's check needed the memory, so this routed
-netlist is not proved.
-
-The first layout of ``chw_csr`` at the large build's parameters stopped at
-pin placement, because its 5,458 ports need a die edge of 524 um and the
-core at 45% utilization gave 370 um. Its second layout was drawn at 20%
-(``pnr_large_settings_chw_csr`` in the ``Makefile``).
-
-The first try at the whole small build, on revision badf047, was stopped by
-hand during detailed placement after 38 minutes of layout, 16 of them in
-timing-driven global placement, so that the unit layouts could finish.
-
-The second try (``make pnr-small-build`` on revision c416e81) met every layout
-check. Synthesis gave 484,963 cells, 83,883 of them registers, in 7 minutes at
-a peak of 3.1 GB. For this size ``pnr_small_build_settings`` in the
-``Makefile`` turns timing-driven global placement off, so that the placer
-works on wire length and routability alone, and skips the intermediate stage
-reports, the last-gasp repair and the repair after global routing. Each of
-these times the whole design again. The clock tree stage is then by far the
-longest, because its timing repair starts from placement that was not driven
-by timing. It took the worst setup slack at WC from -1,036.7 ps on 5,480
-endpoints to +4.7 ps, in the write queue's ``act_offer_q``, the path that
-``chw_txq`` misses at the large build's parameters, and then added 41,460 hold
-buffers. The worst hold endpoints were registers behind the inputs of the PHY
-read path (``u_rdp.u_capture``) and of the AXI write beats, because during
-layout the port clock spans the BC tree's earliest arrival (293 ps) and the WC
-tree's latest (509 ps), and a 50 ps minimum input delay against the early end
-misses hold at WC by up to 172 ps. Sign-off times each corner with its own
-tree, where the same inputs meet hold.
-
-The layout was killed once by the machine's out-of-memory handler, 12
-minutes into the clock tree stage at 5.2 GB, when other jobs on the shared
-machine had taken the rest of its memory. It was continued from the
-finished placement (``PNR_RESUME=1``), and the figures below are of that
-continuation. The 12 minutes lost are not in the total.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Wall time (min:s)
-     - Peak memory (MB)
-   * - netlist read
-     - 0:07
-     - 841
-   * - floorplan and its timing repair
-     - 2:48
-     - 3,219
-   * - macro placement
-     - 0:53
-     - 1,746
-   * - taps and power grid
-     - 0:12
-     - 923
-   * - global placement, with pin placement
-     - 2:22
-     - 2,393
-   * - repair after placement
-     - 2:00
-     - 2,924
-   * - detailed placement
-     - 2:26
-     - 2,851
-   * - clock tree, with setup and hold repair
-     - 51:30
-     - 5,162
-   * - global routing
-     - 3:06
-     - 3,980
-   * - detailed routing
-     - 12:57
-     - 7,098
-   * - fill, GDS merge and sign-off report
-     - 9:15
-     - 4,820
-   * - total
-     - 87:42
-     - 7,098
-
-The equivalence check of the whole small build found no answer within its 30
-minutes at a peak of 3.7 GB. It had 2,432 outputs and 7,208 macro pins to
-compare, with 90,700 registers in the reference and 83,883 in the netlist, and
-found no relation between the registers in that time. The checker's own note
-on this result suggests naming the reset in the job, which our check does not
-do. One trial of a job with the reset named (held low for two cycles) on the
-first layout of ``chw_slot_pack`` at the large build's parameters also ended
-with no answer, after 18 minutes with 13,988 compare points undecided. Each
-unit of the small build has been proved on its own layout, so the whole
-build's routed netlist is the part that is not proved.
-
-``chw_train`` takes ``SID_BITS`` but none of its logic depends on it, so its
-layout at the large build's parameters is the same as at the small build's.
+No layout was killed by the machine's out-of-memory handler, and none was
+continued with ``PNR_RESUME=1``.
 
 The gate-level tests of ``make gatelevel`` pass on the small build of
 revision 6924c52, 459,248 cells: ``random`` (12,075 cycles, 411,978 bytes
