@@ -1619,9 +1619,10 @@ Layout
 
 Both builds are far past the 40,000 cells above which a block is laid out
 unit by unit or at reduced sizes (see Synthesis for their sizes). We lay out
-the units of the small build one at a time, each with the parameters that the small build gives it (one channel, no SID bits,
-32-entry queues), because that is both the smallest size the design is built
-at and the build that the gate-level tests run. Every unit is synthesized at
+the units of the small build one at a time, each with the parameters that
+the small build gives it (one channel, no SID bits, 32-entry queues),
+because that is both the smallest size the design is built at and the build
+that the gate-level tests run. Every unit is synthesized at
 the slow corner, placed and routed with the ASAP7 RVT cells and the
 fakeregfile macros, and timed at the slow (WC) and fast (BC) corners at
 2083 ps. All units share ``syn/layout/config.mk`` and ``syn/chw_hbmc.sdc``,
@@ -1683,8 +1684,8 @@ wherever they differ from the small build's, in ``build/pnr/UNIT_large``,
 and ``make pnr-large`` runs all eight such units. ``chw_train`` takes
 ``SID_BITS`` but none of its logic depends on it, so its layout at the large
 build's parameters is the same as at the small build's. At four channels
-``chw_csr`` has 5,458 ports, which need a die edge of 524 um where a core at
-the common 45% utilization gives 370 um, so its die is drawn at 20%
+``chw_csr`` has 5,478 ports, more than the edge of a core at the common 45%
+utilization can take, so its die is drawn at 20%, 137 um on a side
 (``pnr_large_settings_chw_csr`` in the ``Makefile``).
 
 ``make pnr-small-build`` lays out the whole small build in one run, so that
@@ -1743,9 +1744,11 @@ prints it, without synthesis or the equivalence check.
 
 The runs were made two at a time, each with two router threads, two
 synthesis threads and two threads for the equivalence check
-(``NUM_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2``). The machine was shared
-with other work, including the layout of the whole small build, so the wall
-times are only a rough guide.
+(``NUM_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2``). ``chw_txq`` at the large
+build's parameters ran beside the units of the small build, which ran one
+after another, and the other units at the large build's parameters followed
+two at a time. The machine was shared with other work, including the layout
+of the whole small build, so the wall times are only a rough guide.
 
 .. list-table::
    :header-rows: 1
@@ -1894,11 +1897,97 @@ times are only a rough guide.
      - pass
      - 54:27
      - ``pnr-large-chw_txq``
+   * - ``chw_slot_pack`` (``SID_BITS=2``)
+     - 05ebae8
+     - 97,373, 119,021
+     - 42.3
+     - 49.6
+     - 126.9
+     - 13.0
+     - 261 to 290, 150 to 167
+     - 0, 0
+     - no answer in 30 min
+     - 17:20
+     - ``pnr-large-chw_slot_pack``
+   * - ``chw_refresh`` (``SID_BITS=2``)
+     - 05ebae8
+     - 28,167, 32,051
+     - 116.7
+     - 65.0
+     - 317.1
+     - 19.9
+     - 182 to 200, 98 to 110
+     - 0, 0
+     - pass
+     - 2:27
+     - ``pnr-large-chw_refresh``
+   * - ``chw_axi_port`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
+     - 05ebae8
+     - 89,098, 128,658
+     - 56.7
+     - 50.0
+     - 273.8
+     - 11.8
+     - 240 to 321, 139 to 192
+     - 0, 0
+     - pass
+     - 12:49
+     - ``pnr-large-chw_axi_port``
+   * - ``chw_rdp`` (``SID_BITS=2``)
+     - 05ebae8
+     - 39,674, 49,514
+     - 167.9
+     - 59.6
+     - 700.3
+     - 15.8
+     - 197 to 221, 113 to 132
+     - 0, 0
+     - pass
+     - 5:54
+     - ``pnr-large-chw_rdp``
+   * - ``chw_train`` (``SID_BITS=2``)
+     - 05ebae8
+     - 10,255, 14,410
+     - 72.3
+     - 46.6
+     - 250.7
+     - 10.6
+     - 140 to 155, 76 to 86
+     - 0, 0
+     - pass, x free
+     - 1:35
+     - ``pnr-large-chw_train``
+   * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
+     - 05ebae8
+     - 21,848, 38,248
+     - 602.4
+     - 63.2
+     - 912.1
+     - 18.9
+     - 199 to 223, 115 to 133
+     - 0, 0
+     - pass
+     - 2:58
+     - ``pnr-large-chw_csr``
+   * - ``chw_recfg`` (``NUM_CHANNELS=4``)
+     - 05ebae8
+     - 9,335, 13,007
+     - 234.4
+     - 61.7
+     - 357.3
+     - 17.6
+     - 136 to 150, 73 to 82
+     - 0, 0
+     - pass
+     - 1:24
+     - ``pnr-large-chw_recfg``
 
-Every unit of the small build meets every layout check, and each of its
-routed netlists was proved equal to its RTL. The smallest margins are 48.2 ps
-of setup at WC, on the busy flags of ``chw_slot_pack`` (see the example
-above), and 10.6 ps of hold at BC in ``chw_train``.
+Every run meets every layout check, and every routed netlist but one was
+proved equal to its RTL. The smallest setup margin at WC is on the busy
+flags of ``chw_slot_pack`` at both builds' parameters (48.2 ps at the small
+build's, see the example above, and 42.3 ps at the large build's). The
+smallest hold margin at BC is 10.6 ps, in ``chw_train``, whose two layouts
+gave the same routed netlist.
 
 ``chw_txq`` at the large build's parameters now meets as well, where its
 layout of revision c416e81 missed setup at WC by 113.3 ps. Synthesis gave
@@ -1914,6 +2003,12 @@ The next endpoints are in the page window's ``u_window.cand_q`` (62.3 ps),
 (69.9 ps). The layout peaked at 4,209 MB in detailed routing. Its routed
 netlist was proved equal to the RTL in about 16 minutes, although the repair
 had rebuilt so much of its logic.
+
+The routed netlist of ``chw_slot_pack`` at the large build's parameters has
+not been proved equal to its RTL. Its check ended with no answer within the
+30-minute budget (exit 2), with 539 compare points undecided, so
+``make pnr-large-chw_slot_pack`` fails its report although the layout meets.
+The router's timing repair rebuilt 1,140 cones of logic in this unit.
 
 No layout was killed by the machine's out-of-memory handler, and none was
 continued with ``PNR_RESUME=1``.
