@@ -1879,6 +1879,63 @@ from a FIFO read that could pass the end of its storage, and went away when
 the FIFO's read became an AND-OR over its entries. A proof that ends with no
 answer within its 30-minute budget fails.
 
+The check decides every unit netlist within its budget except
+``chw_slot_pack`` at the large build's parameters, and it has not decided the
+whole small build. In that unit synthesis removes about 6,800 of the 20,700
+register bits of the reference, 5,764 of them as constants and about 1,050 as
+twins of other registers, and the checker reports that it found no relation
+between the registers of the two sides. This already happens on the
+synthesized netlist, so the router is not the cause. A synthesis that keeps
+every register by its name would let the checker pair them, but that build of
+the same unit missed the clock by 530 ps, so synthesis was left as it is. A
+trial of ABC's inductive sequential check (``dsec``) on the same routed
+netlist, from reset and outside the project's scripts, was stopped without an
+answer after 25 minutes.
+
+The table lists the checks of the large netlists. They ran on a machine
+shared with layouts and simulations, so the wall times are long for their
+processor times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Revision
+     - Check
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``chw_slot_pack`` (``SID_BITS=2``), synthesized
+     - c416e81
+     - four threads, ``EQUIV_NETLIST=synth/chw_slot_pack.v``
+     - no answer, 12,269 compare points undecided
+     - 1,499 s
+     - 3.5 GB
+   * - ``chw_slot_pack`` (``SID_BITS=2``), routed
+     - 05ebae8
+     - two threads (``make pnr-large-chw_slot_pack``)
+     - no answer, 539 compare points undecided
+     - 1,800 s
+     - 3.7 GB
+   * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
+     - 05ebae8
+     - two threads (``make pnr-large-chw_txq``)
+     - pass
+     - 965 s
+     - 3.9 GB
+   * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed, again
+     - 05ebae8
+     - two threads (``make equiv-large-chw_txq``)
+     - pass
+     - 615 s
+     - 4.2 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - 05ebae8
+     - two threads (``make pnr-small-build``)
+     - stopped by hand with no answer yet, when the machine ran short of memory
+     - about 660 s
+     - 8.7 GB
+
 Gate level
 ~~~~~~~~~~
 
@@ -2200,6 +2257,18 @@ of the whole small build, so the wall times are only a rough guide.
      - pass
      - 1:24
      - ``pnr-large-chw_recfg``
+   * - ``chw_hbmc``, whole small build
+     - 05ebae8
+     - 472,773, 586,155
+     - 17.8
+     - 35.7
+     - 644.9
+     - 7.5
+     - 442 to 505, 249 to 295
+     - 0, 0
+     - stopped, no answer
+     - 35:47
+     - ``pnr-small-build``
 
 Every run meets every layout check, and every routed netlist but one was
 proved equal to its RTL. The smallest setup margin at WC is on the busy
@@ -2229,19 +2298,17 @@ not been proved equal to its RTL. Its check ended with no answer within the
 ``make pnr-large-chw_slot_pack`` fails its report although the layout meets.
 The router's timing repair rebuilt 1,140 cones of logic in this unit.
 
+The whole small build was laid out once more on the final RTL, with three
+router threads and three synthesis threads, beside the unit runs. Synthesis
+gave 472,773 cells, 84,160 of them registers, and met the clock by 3 ps by its
+estimate of the layout. The layout meets every check, with 17.8 ps of setup
+slack at WC and 7.5 ps of hold slack at BC. It took 36 minutes against 88 on
+revision c416e81, most of them in the clock tree stage (13:51) and detailed
+routing (8:48, at the peak of 7,128 MB). Its equivalence check was stopped
+after 11 minutes, before it had an answer (see Equivalence).
+
 No layout was killed by the machine's out-of-memory handler, and none was
 continued with ``PNR_RESUME=1``.
-
-The gate-level tests of ``make gatelevel`` pass on the small build of
-revision 6924c52, 459,248 cells: ``random`` (12,075 cycles, 411,978 bytes
-compared, no channel model violation) and ``tb_xstart``. They passed on
-revision 467285c as well. That synthesis misses the clock by 31 ps by its
-estimate of the layout, on a path from the queue's ``fill_row_q`` into
-``u_page.row_cand_q``, which does not affect a test without delays. On
-revision 269cdaf the test ``init`` passed as well, and a copy of
-``tb_xstart`` that never asserts reset was run once on that netlist, to
-make sure that the test can fail. It failed in all 201 checked cycles, with
-every control output unknown except ``pready``.
 
 Not run yet
 -----------
@@ -2251,10 +2318,10 @@ The SVA forms of the proof properties run in every top-level test, because
 in the unit testbenches of other units.
 
 The large build has not been laid out whole, so the crossings between its
-units are timed only in the unit layouts. The routed netlists of the whole
-small build and of ``chw_slot_pack`` and ``chw_txq`` at the large build's
-parameters have not been proved equal to their RTL. None of the routed
-netlists has been simulated, and no simulation used delays from the layout.
+units are timed only in the unit layouts. The routed netlist of the whole
+small build has not been proved equal to its RTL (see Equivalence). None of
+the routed netlists has been simulated, and no simulation used delays from
+the layout.
 The gate-level tests have not run on the large build. Design rule checks other
 than the router's own, and LVS, have not been run, because the flow has no
 sign-off rule deck for ASAP7.
