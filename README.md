@@ -122,8 +122,12 @@ test figure taken on both revisions came out the same.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.2% per port (large build, seed 1), 92.8% to 93.7% (large, seed 2), 90.8% and 90.3% (small, seed 1), 89.2% and 91.0% (small, seed 2, a known failure) | `make test TESTS=top_perf_random` | 05ebae8 |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (472,773 cells) met with 3 ps to spare by the synthesis estimate of the layout; large build (3,778,715 cells) missed by 85 ps (see the known issues) | `make synth` | small a59b569, large cb48bf6, both earlier (cb48bf6 also differs in the end of the refresh catch-up) |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (472,773 cells) met with 3 ps to spare by the synthesis estimate of the layout; large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make pnr-small-build` (small), `make synth` (large) | small 05ebae8, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up and in the burst splitters) |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
+| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 42.3 ps (`chw_slot_pack`, large), least BC hold slack 10.6 ps (`chw_train`); `chw_txq` at the large build's parameters 289,193 cells, WC setup 54.5 ps | `make pnr-units`, `make pnr-large` | 05ebae8 |
+| layout of the whole small build, both corners | as above | met: 586,155 cells, WC setup 17.8 ps, BC hold 7.5 ps, no DRC violation, 36 minutes of layout at a peak of 7.1 GB | `make pnr-small-build` | 05ebae8 |
+| equivalence of each routed netlist with its RTL | proved | 17 of the 18 unit netlists proved; `chw_slot_pack` at the large build's parameters and the whole small build not decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | 05ebae8 |
+| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random`, `refresh_modes` and `pwr_self_refresh` pass with the same counts as in RTL, and `tb_xstart` passes | `make gatelevel` | 05ebae8 |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
@@ -153,22 +157,18 @@ a test, a probe, or a review of the design or of its tests.
   worst paths of the estimate's own list are within 2 ps (the slot packer's
   grant broadcast into a refresh ledger's alarm, -1.7 ps). The first attempt
   missed by 263 ps and the one-stage pick by 219 ps.
-- The layouts predate this release's timing changes of `chw_txq`,
-  `chw_axi_port` and `chw_csr` and its fixes in `chw_recfg`, `chw_rdp` and
-  `chw_refresh`, so none is of its final RTL. The whole small build in one
-  layout met both corners on revision c416e81 (590,379 cells, WC setup
-  13.6 ps, BC hold 10.2 ps, no DRC violation, 88 minutes of layout,
-  `make pnr-small-build`), and `chw_slot_pack` at the large build's
-  parameters met (WC setup 41.2 ps, BC hold 14.2 ps). `chw_txq` at the large
-  build's parameters missed setup at WC by 113.3 ps on c416e81, on the paths
-  from the insert into the row candidate and the ACT offers that this
-  release shortens (`make pnr-large-chw_txq`); it was not laid out again.
-- The routed netlists of the whole small build, of `chw_slot_pack` at the
-  large build's parameters and of `chw_txq` at the large build's parameters
-  are not proved equal to their RTL: the equivalence checker gave no answer
-  within 30 minutes (within 60 minutes for `chw_slot_pack`, stopped after 42
-  to free memory), so `make pnr-large-chw_slot_pack` and
-  `make pnr-small-build` fail their report.
+- The routed netlist of `chw_slot_pack` at the large build's parameters is
+  not proved equal to its RTL. The equivalence checker ended without an
+  answer after 30 minutes with 539 compare points undecided, so
+  `make pnr-large-chw_slot_pack`, and with it `make pnr`, fails its report,
+  although the layout meets (WC setup 42.3 ps, BC hold 13.0 ps). Synthesis
+  removes about 6,800 of the unit's 20,700 register bits as constants or
+  twins, and the checker finds no relation between the registers. A
+  synthesis that keeps every register by name missed the clock by 530 ps.
+- The routed netlist of the whole small build is not proved equal to its
+  RTL. Its check on the final RTL was stopped after 11 minutes at 8.7 GB
+  when the machine ran short of memory, and on revision c416e81 it gave no
+  answer within 30 minutes.
 - The unit layouts of the grant sources (`chw_txq`, `chw_refresh`,
   `chw_recfg`, `chw_train`, `chw_pwr`) take the grant inputs at the common
   800 ps input budget, while the specification's table of combinational
