@@ -285,8 +285,8 @@ at the earliest in the second cycle after its insert (P1 in the first). Under
 load the offer registers are refilled in every cycle, so the extra cycle costs
 latency but not pick rate. In the small build the 32 reorder-buffer rows of a
 port bound the reads in flight, and there the longer latency costs random
-reads one to two points of the activate bound. On seed 2 the ports reach 89.1%
-and 90.9% against 90.5% and 93.0% with the one-stage pick
+reads one to two points of the activate bound. On seed 2 the ports reach 89.2%
+and 91.0% against 90.5% and 93.0% with the one-stage pick
 (``make test TESTS=top_perf_random_s2_small`` on revision 0330036, the last
 before the two-stage pick). The held ACT offer goes to G at tRP, but an entry
 whose bank turns ready while another entry is held is offered a cycle later
@@ -547,7 +547,7 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - ``top_perf_random_s2_small``
      - 2
      - small
-     - 89.1% and 90.9%, a known failure
+     - 89.2% and 91.0%, a known failure
      - at least 90%
    * - ``top_perf_random_large``
      - 1
