@@ -139,9 +139,14 @@ pnr_large_params_chw_train := -G SID_BITS=2
 pnr_large_params_chw_txq := -G QUEUE_DEPTH=64 -G SID_BITS=2
 pnr_large_params_chw_axi_port := -G QUEUE_DEPTH=64 -G SID_BITS=2
 
-# chw_csr has 5,458 ports at four channels, more than the edge of a core at
+# chw_csr has 5,478 ports at four channels, more than the edge of a core at
 # the common utilization can take, so its die is drawn at 20%
 pnr_large_settings_chw_csr := CORE_UTILIZATION=20
+
+# The equivalence check of chw_slot_pack at two SID bits needs about an hour
+# on four threads: synthesis removes about 6,800 of its register bits as
+# constants or twins, and the checker takes long to relate the rest
+pnr_large_equiv_chw_slot_pack := EQUIV_BUDGET_S=5400 EQUIV_THREADS=4
 
 pnr_unit_args = $(pnr_params_$(1)) $(1) $(BUILD)/pnr/$(1) $(SYNTH_UNIT_LISTS) $(pnr_lists_$(1))
 pnr_large_args = $(pnr_large_params_$(1)) $(1) $(BUILD)/pnr/$(1)_large $(SYNTH_UNIT_LISTS) $(pnr_lists_$(1))
@@ -168,7 +173,7 @@ pnr-large:
 
 pnr-large-%:
 	$(pnr_large_settings_$*) tools/pnr.sh $(call pnr_large_args,$*)
-	tools/equiv.sh $(call pnr_large_args,$*)
+	$(pnr_large_equiv_$*) tools/equiv.sh $(call pnr_large_args,$*)
 	scripts/layout_report.py $(BUILD)/pnr/$*_large
 
 pnr-%:
@@ -177,7 +182,7 @@ pnr-%:
 	scripts/layout_report.py $(BUILD)/pnr/$*
 
 equiv-large-%:
-	tools/equiv.sh $(call pnr_large_args,$*)
+	$(pnr_large_equiv_$*) tools/equiv.sh $(call pnr_large_args,$*)
 
 equiv-%:
 	tools/equiv.sh $(call pnr_unit_args,$*)

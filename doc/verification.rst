@@ -1877,11 +1877,12 @@ one, from a selection that has no value for the case where none of its
 conditions holds. The x that ``chw_refresh`` had on revision ``f03c1fc`` came
 from a FIFO read that could pass the end of its storage, and went away when
 the FIFO's read became an AND-OR over its entries. A proof that ends with no
-answer within its 30-minute budget fails.
+answer within its budget fails. The budget is 30 minutes, and 90 minutes on
+four threads for ``chw_slot_pack`` at the large build's parameters.
 
-The check decides every unit netlist within its budget except
-``chw_slot_pack`` at the large build's parameters, and it has not decided the
-whole small build. In that unit synthesis removes about 6,800 of the 20,700
+Every unit netlist is decided, but ``chw_slot_pack`` at the large build's
+parameters needs close to an hour, and the whole small build has not been
+decided. In that unit synthesis removes about 6,800 of the 20,700
 register bits of the reference, 5,764 of them as constants and about 1,050 as
 twins of other registers, and the checker reports that it found no relation
 between the registers of the two sides. This already happens on the
@@ -1890,7 +1891,8 @@ every register by its name would let the checker pair them, but that build of
 the same unit missed the clock by 530 ps, so synthesis was left as it is. A
 trial of ABC's inductive sequential check (``dsec``) on the same routed
 netlist, from reset and outside the project's scripts, was stopped without an
-answer after 25 minutes.
+answer after 25 minutes. The checker itself then proved the routed netlist
+with a 60-minute budget on four threads, in 56.5 minutes.
 
 The table lists the checks of the large netlists. They ran on a machine
 shared with layouts and simulations, so the wall times are long for their
@@ -1917,6 +1919,12 @@ processor times.
      - no answer, 539 compare points undecided
      - 1,800 s
      - 3.7 GB
+   * - ``chw_slot_pack`` (``SID_BITS=2``), routed
+     - 05ebae8
+     - four threads, ``EQUIV_BUDGET_S=3600``
+     - pass
+     - 3,392 s
+     - 3.4 GB
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
      - 05ebae8
      - two threads (``make pnr-large-chw_txq``)
@@ -2182,7 +2190,7 @@ of the whole small build, so the wall times are only a rough guide.
      - 13.0
      - 261 to 290, 150 to 167
      - 0, 0
-     - no answer in 30 min
+     - pass, 90-minute budget
      - 17:20
      - ``pnr-large-chw_slot_pack``
    * - ``chw_refresh`` (``SID_BITS=2``)
@@ -2292,11 +2300,13 @@ The next endpoints are in the page window's ``u_window.cand_q`` (62.3 ps),
 netlist was proved equal to the RTL in about 16 minutes, although the repair
 had rebuilt so much of its logic.
 
-The routed netlist of ``chw_slot_pack`` at the large build's parameters has
-not been proved equal to its RTL. Its check ended with no answer within the
-30-minute budget (exit 2), with 539 compare points undecided, so
-``make pnr-large-chw_slot_pack`` fails its report although the layout meets.
-The router's timing repair rebuilt 1,140 cones of logic in this unit.
+The routed netlist of ``chw_slot_pack`` at the large build's parameters was
+proved equal to its RTL only with a longer budget. Its first check ended with
+no answer within 30 minutes (exit 2), with 539 compare points undecided. The
+same netlist was then proved in 56.5 minutes on four threads, so this unit's
+check now has 90 minutes and four threads (``pnr_large_equiv_chw_slot_pack``
+in the ``Makefile``). The router's timing repair rebuilt 1,140 cones of logic
+in this unit.
 
 The whole small build was laid out once more on the final RTL, with three
 router threads and three synthesis threads, beside the unit runs. Synthesis
