@@ -5,6 +5,11 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
+This is release 1.0, on revision 05ebae8 of the RTL. Every feature of the
+requirements is built, each target that `make pnr` runs has passed on this
+RTL, and the known issues below, which list the targets it misses, hold no
+data corruption or hang.
+
 Each AXI burst is split into 64 B lines, queued per PC and scheduled
 first-ready first-come onto the row and column slots that the two PCs of a
 channel share, and read data returns through a reorder buffer. Refresh,
@@ -126,7 +131,7 @@ test figure taken on both revisions came out the same.
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
 | layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 42.3 ps (`chw_slot_pack`, large), least BC hold slack 10.6 ps (`chw_train`); `chw_txq` at the large build's parameters 289,193 cells, WC setup 54.5 ps | `make pnr-units`, `make pnr-large` | 05ebae8 |
 | layout of the whole small build, both corners | as above | met: 586,155 cells, WC setup 17.8 ps, BC hold 7.5 ps, no DRC violation, 36 minutes of layout at a peak of 7.1 GB | `make pnr-small-build` | 05ebae8 |
-| equivalence of each routed netlist with its RTL | proved | 17 of the 18 unit netlists proved; `chw_slot_pack` at the large build's parameters and the whole small build not decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | 05ebae8 |
+| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | 05ebae8 |
 | gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random`, `refresh_modes` and `pwr_self_refresh` pass with the same counts as in RTL, and `tb_xstart` passes | `make gatelevel` | 05ebae8 |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
@@ -157,18 +162,11 @@ a test, a probe, or a review of the design or of its tests.
   worst paths of the estimate's own list are within 2 ps (the slot packer's
   grant broadcast into a refresh ledger's alarm, -1.7 ps). The first attempt
   missed by 263 ps and the one-stage pick by 219 ps.
-- The routed netlist of `chw_slot_pack` at the large build's parameters is
-  not proved equal to its RTL. The equivalence checker ended without an
-  answer after 30 minutes with 539 compare points undecided, so
-  `make pnr-large-chw_slot_pack`, and with it `make pnr`, fails its report,
-  although the layout meets (WC setup 42.3 ps, BC hold 13.0 ps). Synthesis
-  removes about 6,800 of the unit's 20,700 register bits as constants or
-  twins, and the checker finds no relation between the registers. A
-  synthesis that keeps every register by name missed the clock by 530 ps.
 - The routed netlist of the whole small build is not proved equal to its
-  RTL. Its check on the final RTL was stopped after 11 minutes at 8.7 GB
-  when the machine ran short of memory, and on revision c416e81 it gave no
-  answer within 30 minutes.
+  RTL. Its two checks on the final RTL were stopped after 11 and 8 minutes,
+  at 8.7 GB, when the machine ran short of memory for the other runs, and on
+  revision c416e81 it gave no answer within 30 minutes. Every unit's routed
+  netlist is proved (`make pnr`).
 - The unit layouts of the grant sources (`chw_txq`, `chw_refresh`,
   `chw_recfg`, `chw_train`, `chw_pwr`) take the grant inputs at the common
   800 ps input budget, while the specification's table of combinational
