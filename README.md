@@ -139,11 +139,11 @@ test figure taken on both revisions came out the same.
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
-| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,627 s of processor time | `make formal` | f12a642, earlier |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26); rows 9, 59 and 60 follow their lines, which 05ebae8 moved | `make mutants` | f12a642, earlier |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,841 of 4,854) and 99.2% of branches (3,808 of 3,838) over the 33 runs the coverage list then held, all passed under Verilator, 2,874 s of processor time | `make coverage` | f12a642, earlier |
-| test plan's cover points | each hit at least once, or listed with a reason | 160 of 169 hit in the test step's logs, 9 listed with reasons | `make coverage` | f12a642, earlier |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | 3,489 s (58 minutes) and 25,086 s of processor time on this machine (test 18,934 s, coverage 2,874 s, formal 1,627 s, mutants 1,329 s, lint 311 s, elab 10 s); every step passed but the test step, which failed on `top_train_reserved_row_*` only (see the known issues), since mended and run alone | `.ci/run` | f12a642, earlier |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,718 s of processor time | `make formal` | 05ebae8 (`.ci/run` on cd1ffba) |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 05ebae8 (`.ci/run` on cd1ffba) |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,799 of 4,812) and 99.2% of branches (3,787 of 3,817) over the 34 runs of the coverage list, all passed under Verilator, 3,520 s of processor time on a loaded machine | `make coverage` | 05ebae8 (`.ci/run` on cd1ffba) |
+| test plan's cover points | each hit at least once, or listed with a reason | 160 of 169 hit in the test step's logs, 9 listed with reasons | `make coverage` | 05ebae8 (`.ci/run` on cd1ffba) |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | 5,528 s (92 minutes) and 31,193 s of processor time on this machine while layouts and equivalence checks ran beside it (test 23,940 s, coverage 3,520 s, formal 1,718 s, mutants 1,675 s, lint 328 s, elab 12 s), every step passed, 605 tests passed and 6 known failures; on revision f12a642, on a less loaded machine, 58 minutes and 25,086 s | `.ci/run` | 05ebae8 (cd1ffba) |
 
 ## Known issues
 
@@ -176,15 +176,18 @@ a test, a probe, or a review of the design or of its tests.
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
   corner at its own tree.
-- CI takes 58 minutes on eight cores and 25,086 s of processor time
-  (`.ci/run` on revision f12a642), against 35 minutes and about 12,000 s, so
-  a machine with two cores would not finish within two hours. The test step
-  alone takes 18,934 s, because every test of the lists runs in the
-  simulator and the large build's top-level tests take 50 s to 200 s each.
-  The coverage step now meets its own 3,500 s (2,874 s) after two attempts:
-  the coverage list was cut to 33 runs (34 now), the slot wait no longer
-  polls, and the Verilator builds skip a search that merged nothing. The
-  run was made while other work loaded the machine for part of its time.
+- CI misses its time limits: 58 minutes and 25,086 s of processor time on
+  eight cores (`.ci/run` on revision f12a642, partly loaded), and 92 minutes
+  and 31,193 s on cd1ffba while layouts ran beside it, against 35 minutes and
+  about 12,000 s, so a machine with two cores would not finish within two
+  hours. The test step takes about 18,000 s unloaded, because the large
+  build's top-level tests simulate at about 13 ms of processor time per cycle
+  (2 ms in the small build) over 1.15 million cycles. The testbench's own
+  work, the assertions and the simulator's thread and check settings were
+  measured and change this by less than the run-to-run spread
+  (`doc/verification.rst`), so CI stays above its limits while every
+  large-build test runs in it. The coverage step meets its own 3,500 s
+  unloaded (2,874 s on f12a642).
 - `sched_conflict_refpb_refi_large` fails (marked xfail). At tREFI 1,500 CK
   in the large build the urgent REFpb rounds of one tREFI charge take about
   767 cycles, longer than tREFI itself (500 cycles), so the scheduling and
