@@ -343,40 +343,57 @@ processor time to compile and a small one about 5 s.
 
 CI aims at 30 minutes on eight cores and must end within 35. Its processor
 time must stay under about 12,000 s, so that a machine with two cores still
-ends within two hours. The run of all six steps on revision f12a642 took
-3,489 s of wall time on eight cores and 25,086 s of processor time, so both
-aims are missed. Other work loaded the machine during part of the run.
+ends within two hours. Both aims are missed. The run of all six steps on
+revision f12a642 took 3,489 s on eight cores and 25,086 s of processor time,
+with other work on the machine for part of the run. The run on cd1ffba,
+whose RTL is that of the release, passed every step in 5,528 s and 31,193 s
+of processor time, while layouts and equivalence checks ran beside it for
+most of its time, so its figures are high.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Wall time (s)
-     - Processor time (s)
-     - Result
+     - f12a642, wall (s)
+     - f12a642, processor (s)
+     - cd1ffba, wall (s)
+     - cd1ffba, processor (s)
+     - Result on cd1ffba
    * - test
      - 3,488
      - 18,934
-     - failed on ``top_train_reserved_row_*``, whose traffic followed a map change too early; the test was mended and passes alone
+     - 5,516
+     - 23,940
+     - passed, 605 tests and 6 known failures
    * - coverage
      - 3,489
      - 2,874
+     - 5,526
+     - 3,520
      - passed, waiting for the test step's logs at the end
    * - mutants
      - 1,503
      - 1,329
+     - 2,457
+     - 1,675
      - passed
    * - formal
      - 620
      - 1,627
+     - 1,274
+     - 1,718
      - passed
    * - lint
      - 587
      - 311
+     - 1,226
+     - 328
      - passed
    * - elab
      - 26
      - 10
+     - 85
+     - 12
      - passed
 
 The test step is most of the time, and nearly all of it is the top-level
