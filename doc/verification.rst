@@ -1957,8 +1957,8 @@ processor times.
    * - ``chw_hbmc``, whole small build, routed
      - 05ebae8
      - two threads (``make pnr-small-build``)
-     - stopped by hand with no answer yet, when the machine ran short of memory
-     - about 660 s
+     - stopped twice with no answer yet, when the machine ran short of memory for the other runs
+     - about 660 s and 530 s
      - 8.7 GB
 
 Gate level
