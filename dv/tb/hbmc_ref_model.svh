@@ -427,19 +427,29 @@ class hbmc_ref_model;
     return HALF_CLEAN;
   endfunction
 
-  function bit write_byte(axi_burst w, longint unsigned addr, output byte unsigned value);
+  // Whether beat i of write w wrote the byte at addr, and its value
+  function bit beat_byte(axi_burst w, int i, longint unsigned addr, output byte unsigned value);
     int lo;
     int hi;
     longint unsigned line;
+    value = 0;
+    w.beat_lanes(i, lo, hi);
+    line = longint'(w.beat_line_addr(i));
+    if (addr < line + lo || addr > line + hi || !w.wstrb[i][addr-line]) return 0;
+    value = w.wdata[i][8*(addr-line)+:8];
+    return 1;
+  endfunction
+
+  // The value that write w leaves in the byte at addr: that of its last beat
+  // over the byte
+  function bit write_byte(axi_burst w, longint unsigned addr, output byte unsigned value);
+    byte unsigned beat_value;
     bit found;
     found = 0;
     value = 0;
     for (int i = 0; i <= int'(w.len); i++) begin
-      w.beat_lanes(i, lo, hi);
-      line = longint'(w.beat_line_addr(i));
-      if (addr < line + lo || addr > line + hi) continue;
-      if (w.wstrb[i][addr-line]) begin
-        value = w.wdata[i][8*(addr-line)+:8];
+      if (beat_byte(w, i, addr, beat_value)) begin
+        value = beat_value;
         found = 1;
       end
     end
@@ -450,15 +460,9 @@ class hbmc_ref_model;
   // between two of them sees the earlier beat. Any beat that wrote the byte
   // with this value will do.
   function bit write_beat_wrote(axi_burst w, longint unsigned addr, byte unsigned value);
-    int lo;
-    int hi;
-    longint unsigned line;
-    for (int i = 0; i <= int'(w.len); i++) begin
-      w.beat_lanes(i, lo, hi);
-      line = longint'(w.beat_line_addr(i));
-      if (addr < line + lo || addr > line + hi) continue;
-      if (w.wstrb[i][addr-line] && w.wdata[i][8*(addr-line)+:8] == value) return 1;
-    end
+    byte unsigned beat_value;
+    for (int i = 0; i <= int'(w.len); i++)
+      if (beat_byte(w, i, addr, beat_value) && beat_value == value) return 1;
     return 0;
   endfunction
 
