@@ -243,6 +243,7 @@ module tb_hbmc
   `include "tests/test_bank_group.svh"
   `include "tests/test_batch.svh"
   `include "tests/test_long_burst.svh"
+  `include "tests/test_review2.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -156,7 +156,7 @@ task automatic run_named_test(string name);
     "batch_hold": test_batch(0);
     "batch_stop": test_batch(1);
     "long_burst": test_long_burst();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_review2_test(name);
   endcase
 endtask
 
