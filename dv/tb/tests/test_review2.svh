@@ -4,6 +4,7 @@
 task automatic run_review2_test(string name);
   case (name)
     "review2_init_level": test_review2_init_level();
+    "review2_shadow_race": test_review2_shadow_race();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -89,4 +90,45 @@ task automatic test_review2_init_level();
   $display("tb_hbmc: %0d reads of bank 5 on PC0, %0d RFM, RAA of bank 5 now %0d",
            REVIEW2_HAMMER_READS, rfm_count, channels[0].raa_count(0, 5));
   if (rfm_count == 0) tb_fail("no RFM while the device runs on level 3");
+endtask
+
+// ---------------------------------------------------------------------------
+// A shadow write while an update runs
+
+// An UPDATE request copies the shadow timing set, so a shadow write made
+// after the request belongs to the next update. Here software requests an
+// update of channel 0 that rewrites MR15 and then, while UPDATE_BUSY is still
+// set, prepares the next set with tRCDRD 10. The channel keeps tRCDRD 20, and
+// reads that each need an ACT must meet it in the channel model.
+localparam int REVIEW2_SHADOW_READS = 32;
+
+task automatic test_review2_shadow_race();
+  bit [31:0] status;
+  int waited;
+  reset_dut();
+  init_zeroed(4096);
+
+  apb.write(reg_mr(0, 15), 32'h5A);
+  apb.write(REG_UPDATE, 32'h1);
+  apb.write(REG_T_RCDRD, 32'd10);
+  apb.read(REG_STATUS, status);
+  $display("tb_hbmc: STATUS %h after the shadow write", status);
+  if (!status[STATUS_UPDATE_BUSY_SHIFT]) begin
+    tb_fail("the update had ended before the shadow write, so the case was not reached");
+    return;
+  end
+  waited = 0;
+  do begin
+    apb.read(REG_STATUS, status);
+    waited += 3;
+  end while (status[STATUS_UPDATE_BUSY_SHIFT] && waited < 50_000);
+  if (status[STATUS_UPDATE_BUSY_SHIFT]) tb_fail("the update did not end");
+  if (channels[0].mr_value(15) != 8'h5A) tb_fail("MR15 was not written by the update");
+
+  // Two rows of bank 3 in turn, so every read needs an ACT
+  for (int n = 0; n < REVIEW2_SHADOW_READS; n++)
+    void'(read_line(0, dram_addr(0, 3, 2 + n % 2, 0), n % 4));
+  wait_idle(50_000);
+  $display("tb_hbmc: %0d reads of alternating rows after the update, %0d ACT on PC0",
+           REVIEW2_SHADOW_READS, decoders[0].count(DEC_ACT, 0, 0, ALL_TIME));
 endtask
