@@ -906,3 +906,77 @@ a legal outcome. These runs passed:
      - none in the RTL, low in the testbench
      - Open. The interface's table makes only an access over 128 B or misaligned a normal one, so both answers are legal exclusive outcomes and the reference model is stricter than the document. The document does not say which bytes a FIXED exclusive read reserves (the beat's bytes or the burst's total size), and the model needs that rule before it can follow.
      - ``top_review_collide_fixed_excl_small`` (seed 2, marked xfail)
+
+Reading of the power, configuration, training, data-path and top RTL
+--------------------------------------------------------------------
+
+The RTL of revision 72bed9b was read whole in the power-state unit, the
+register block and reconfiguration, training, the read and write data paths
+with their queues, and the two top modules. We looked for hangs, data faults,
+races between units, reset values, counters that can wrap and long
+combinational paths, and did not repeat the cases of rows Y1 to Y8 or earlier.
+The RTL was not changed, because the release layout and its equivalence proofs
+were made on it, so every fix below is a proposal. A case that software can
+drive through the ports within the device's rules has a top-level test of the
+small build, which fails on this RTL and is marked xfail. The rows say why the
+others have none.
+
+Every counter in these units saturates or is bounded by its use (idle time,
+minimum stay, tXP and tXS, tRAASRF, a window's elapsed time, DERR samples, the
+error and entry counters), and no wrap was found. Every control flop is reset.
+The flops without reset hold data only (open rows for error addresses,
+captured lanes, staged bursts), each behind a reset valid. No combinational
+path was found that is longer than the ones the synthesis table of the
+verification document already reports for these units. The deepest logic we
+saw is the syndrome stage behind the read capture and the read DBI check, a
+chain of 12 UI selects ahead of an 8-bit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - ``chw_recfg_arfm`` line 51. The active ARFM level follows the LEVEL register in every cycle from INIT_REQ until INIT_DONE, while each lane writes MR8 from it early in its MRS sequence. Small build, device RFM and ARFM bits set, level 0 lax (IMT 32, MMT 96) and levels 1 to 3 strict (IMT 4, MMT 12). Software writes LEVEL 3, sets INIT_REQ with the fill on, and writes LEVEL 0 without REQ after MR8 has gone out with level 3 and before INIT_DONE. The device stays on level 3 and the controller runs on the level-0 thresholds. 64 reads that alternate two rows of bank 5 then get no RFM, RAA of bank 5 reaches 28, and the channel model reports 140 ACT at or above RAAMMT. With the LEVEL write left out the same run sends 64 RFM on PC0 and passes. The window is about 25 cycles without the fill or training at initialization, and the whole fill or training with them. A write of DEV_ARFM in the window does the same.
+     - medium
+     - Open. Proposed: take the level once, in the cycle INIT_REQ is first seen, and treat a later LEVEL write like one after initialization.
+     - ``top_review2_init_level_small`` (xfail)
+   * - Z2
+     - ``chw_recfg_lane`` lines 155 to 169, 391 to 392 and 454 to 458. A commit takes the shadow timing set and ECC_EN as they stand at the commit, and the reopen wait compares the shadow at the end of the PREab step, so any shadow write between the UPDATE request and the commit joins the running update. The register document says that the request copies the set. Small build, an UPDATE of channel 0 that rewrites MR15, then T_RCDRD = 10 written while UPDATE_BUSY is set, as software does when it prepares the next set. The commit takes 10 against the device's 20, and the channel model reports five RD 8 to 9 CK early (the first at T993, earliest legal T1002). In the large build a set prepared for another channel leaks into the running update the same way.
+     - medium
+     - Open. Proposed: copy the set and ECC_EN into the lane when it leaves LANE_BLOCK for an update, and compare the reopen wait against that copy. The other way out is a rule in the register document that the shadow set and ECC_EN are written only while every UPDATE_BUSY bit is low, and the test then goes.
+     - ``top_review2_shadow_race_small`` (xfail)
+   * - Z3
+     - ``chw_wdp`` line 218 with ECC_EN. Lines written with host ECC off carry zero check symbols. An update that turns ECC_EN on makes every later read of such a line decode a word that is not a codeword. About 13% of them (34 x 255 of the 65,535 nonzero syndromes) look like a single failed pin, so they are returned OKAY with one symbol changed, and the rest are returned poisoned. Only lines whose data encode to zero check symbols, such as the zero line of the fill, read back right.
+     - low
+     - Open. Proposed: the register and interface documents say that ECC_EN changes only at initialization, or that an update which turns it on must be followed by a rewrite of every line in use.
+     - none (a rule of the documents)
+   * - Z4
+     - ``chw_rdp`` lines 45 and 180 to 194, ``chw_wdp`` lines 34 and 182 to 193. The read enables follow RL only from 2 to 65 (64 and 65 only for some column slots), and the write lanes follow WL only from 3 to 33. MR2 and MR1 take any value and a commit takes it unchecked. With RL 0, 1 or above 65 no read enable rises, the tag queue never pops and ``rdp_busy`` stays high, so the read never answers and the next update waits in LANE_MOD for ever. With WL below 3 write data never reaches the pins. Only the data-path checkers' assertions catch it, in simulation.
+     - low
+     - Open. Proposed: give the range (RL 4 to 63, WL 4 to 31) in the register document and refuse an update or initialization whose MR1 or MR2 is outside it, logged in class 9 like an illegal map.
+     - ``a_read_latency_range`` and ``a_write_latency_range`` in the data-path checkers, in simulation only. No test, because the values are outside the device's range
+   * - Z5
+     - ``chw_rd_capture`` lines 86 to 109. Bursts are framed by counting valid CK lanes in pairs, and nothing ties a burst start to the read enable that asked for it. One valid lane dropped or added by the PHY shifts the pairing for good, and with ECC on about 13% of the misframed bursts then pass as correctable and are returned OKAY. A whole burst dropped or added shifts the tags instead, so every later burst decodes cleanly and goes to the ROB row, fill or training read of its neighbour, and the last tag is never popped, which holds ``rdp_busy`` high and stops the next update.
+     - low (it needs a PHY fault)
+     - Open. Proposed: compare each burst start with the read enables delayed by the PHY's fixed read latency, log a mismatch and drop the burst, so that framing recovers at the next enable.
+     - none (the channel model has no lane-drop injection)
+   * - Z6
+     - ``chw_rd_route`` lines 287 to 298. Each burst with an error gives one report, and when the four-entry event queue cannot take two in a cycle the two are merged into one. Under a failed pin and streaming reads the reports arrive at 1.5 per cycle and leave at one, so the counters fall behind. A probe on port 0 (a 64-line read with pin 5 failed on all 128 bursts) counted 98 in ECC_CORR. The interface document says only that a corrected read is counted, and ``top_ecc_pins_*`` expects at least one count per read.
+     - low
+     - Open. Proposed: state the unit of the count in the register document (per burst), and carry a count per class through the event queue instead of merging flags, or give the merge a saturating count of its own.
+     - none (probe run, not kept)
+   * - Z7
+     - A deskew sweep of a PC ends in the same cycle as a WDQS-to-CK alignment of its channel, and both report to the same port's result, where the alignment's report wins.
+     - high, if reachable
+     - Safe. The sweep holds its report while the alignment is in its report step, and the alignment's result leaves one cycle after that step, so the two results are never valid in one cycle.
+     - by construction, and ``top_train_wdqs_deskew_race_*`` runs the two one after the other
+   * - Z8
+     - FILL_EN is cleared while the fill runs. The lane leaves LANE_FILL at once and INIT_DONE rises with fill lines still queued, so a host write could be overtaken by a zero line.
+     - high, if reachable
+     - Safe. A port that has started its fill finishes it whatever FILL_EN does. Its host write beats are taken only after the last fill line has left the line queue, and its host reads wait for the same, so no host access can meet a fill line. FILL_DONE still rises at the end.
+     - ``axi_fill_*``
