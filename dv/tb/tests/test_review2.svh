@@ -37,6 +37,7 @@ task automatic test_review2_init_level();
   int mr8_index;
   int waited;
   int rfm_count;
+  int device_level;
   bit [31:0] status;
   foreach (channels[c]) begin
     channels[c].set_device_rfm(1, 1);
@@ -78,8 +79,9 @@ task automatic test_review2_init_level();
               "initialization");
   for (int p = 0; p < NUM_PORTS; p++) model.set_filled(p);
   if (review2_mr8_index(mr8_index + 1) >= 0) tb_fail("a second MR8 went out during initialization");
-  $display("tb_hbmc: device ARFM level after initialization %0d", int'(channels[0].mr_value(8) [5:4]));
-  if (int'(channels[0].mr_value(8) [5:4]) != 3) tb_fail("the device is not on the level of the INIT_REQ");
+  device_level = channels[0].mr_value(8) [5:4];
+  $display("tb_hbmc: device ARFM level after initialization %0d", device_level);
+  if (device_level != 3) tb_fail("the device is not on the level of the INIT_REQ");
 
   // Every read needs an ACT of bank 5
   for (int n = 0; n < REVIEW2_HAMMER_READS; n++)
