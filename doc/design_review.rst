@@ -946,7 +946,7 @@ chain of 12 UI selects ahead of an 8-bit count.
      - Open. Proposed: take the level once, in the cycle INIT_REQ is first seen, and treat a later LEVEL write like one after initialization.
      - ``top_review2_init_level_small`` (xfail)
    * - Z2
-     - ``chw_recfg_lane`` lines 155 to 169, 391 to 392 and 454 to 458. A commit takes the shadow timing set and ECC_EN as they stand at the commit, and the reopen wait compares the shadow at the end of the PREab step, so any shadow write between the UPDATE request and the commit joins the running update. The register document says that the request copies the set. Small build, an UPDATE of channel 0 that rewrites MR15, then T_RCDRD = 10 written while UPDATE_BUSY is set, as software does when it prepares the next set. The commit takes 10 against the device's 20, and the channel model reports five RD 8 to 9 CK early (the first at T993, earliest legal T1002). In the large build a set prepared for another channel leaks into the running update the same way.
+     - ``chw_recfg_lane`` lines 155 to 169, 391 to 392 and 454 to 458. A commit takes the shadow timing set and ECC_EN as they stand at the commit, and the reopen wait compares the shadow at the end of the PREab step, so any shadow write between the UPDATE request and the commit joins the running update. The register document says that the request copies the set. Small build, an UPDATE of channel 0 that rewrites MR15, then T_RCDRD = 10 written while UPDATE_BUSY is set, as software does when it prepares the next set. The commit takes 10 against the device's 20, and the channel model reports five RD 1 to 9 CK early (the first at T993, earliest legal T1002). In the large build a set prepared for another channel leaks into the running update the same way.
      - medium
      - Open. Proposed: copy the set and ECC_EN into the lane when it leaves LANE_BLOCK for an update, and compare the reopen wait against that copy. The other way out is a rule in the register document that the shadow set and ECC_EN are written only while every UPDATE_BUSY bit is low, and the test then goes.
      - ``top_review2_shadow_race_small`` (xfail)
