@@ -980,3 +980,8 @@ chain of 12 UI selects ahead of an 8-bit count.
      - high, if reachable
      - Safe. A port that has started its fill finishes it whatever FILL_EN does. Its host write beats are taken only after the last fill line has left the line queue, and its host reads wait for the same, so no host access can meet a fill line. FILL_DONE still rises at the end.
      - ``axi_fill_*``
+   * - Z9
+     - WL 31 with writes streamed on one PC. A write burst waits in the burst queue of ``chw_wdp`` from the cycle after its grant until the frame of its first CK, up to ten cycles, while grants come at 1.5 per cycle and the queue holds 16.
+     - high, if reachable
+     - Safe. At the start of a cycle the queue holds at most the grants of the ten cycles before, two and one in turn, so 15. The cycle pops the oldest before it adds at most two, so the queue peaks at 16. A probe that streamed 512 write bursts on PC0 at WL 31 and RL 40 peaked at 14.
+     - ``a_no_overflow`` of the queue checker; probe run, not kept
