@@ -680,13 +680,15 @@ and a write line can be inserted in the same cycle.
      - bursts return in the order their first beat completes
    * - Writes with one ID
      - B in AW order
-   * - Exclusive read, then exclusive write with the same ID and address
-     - EXOKAY and data written if no other write line was inserted over the reserved bytes between the two insertions; otherwise OKAY and the data is dropped. The reservation covers all bytes of the read from the insertion of its first line
-   * - Exclusive read whose first line is inserted in the same cycle as a write line over its bytes
+   * - Exclusive read, then exclusive write with the same ID, address and number of bytes
+     - EXOKAY and data written if no other write line with a strobe on a reserved byte was inserted between the two insertions; otherwise OKAY and the data is dropped. The reservation stands from the insertion of the read's first line
+   * - Exclusive write whose address or number of bytes differs from the reservation of its ID
+     - OKAY and the data is dropped
+   * - Exclusive read whose first line is inserted in the same cycle as a write line with a strobe on its reserved bytes
      - the read returns the old or the new bytes, and it leaves no reservation, so the exclusive write that follows answers OKAY
    * - Exclusive write that the queue refuses after its check has passed
      - it waits and answers EXOKAY, even if a newer exclusive read drops its reservation meanwhile
-   * - Exclusive access over 128 B or misaligned
+   * - Exclusive access whose number of bytes is not a power of two or is over 128 B, or whose address is not a multiple of it
      - done as a normal access, answered OKAY
    * - More than eight exclusive reservations on a port
      - the oldest reservation is dropped
@@ -706,3 +708,33 @@ the table above applies to each of them. A read that meets such a burst
 therefore returns the line as it stood before the burst or after any one of
 its beats. For example, a read ordered between beats 0 and 1 of a four-beat
 FIXED burst returns the bytes that beat 0 wrote, not those of beat 3.
+
+The exclusive monitor counts the bytes of an access as the beat size times the
+number of beats, for every burst type. An exclusive access is monitored when
+that number is a power of two up to 128 and its address (AxADDR) is a multiple
+of it. A WRAP burst that starts at its wrap boundary is therefore monitored
+like an INCR burst of the same size and length, while one that starts inside
+its span is a normal access.
+
+An exclusive read reserves its number of bytes from its address. A FIXED burst
+of N beats thus reserves N times its beat size, although it reads only the
+bytes of one beat. The AMBA AXI protocol specification (section Exclusive
+access restrictions) sets the bytes to monitor from the burst size and length
+and lets a monitor watch more bytes than an access touches, so we keep one
+rule for all burst types. Such a burst can fail on a write to
+bytes that it never read, but it never succeeds over a changed byte. For
+example, an exclusive FIXED read of four 1 B beats at 0x3B4 reserves 0x3B4 to
+0x3B7, and a write of byte 0x3B6 by another ID before the exclusive write
+makes that write answer OKAY.
+
+The beat size and burst type of an exclusive write need not match those of
+its read. For example, an INCR write of one 4 B beat at 0x3B4 can pass after
+the FIXED read above, while a write of one 16 B beat after an exclusive read of
+two 16 B beats answers OKAY and writes nothing.
+
+A write line clears a reservation when one of its asserted strobes falls on a
+reserved byte, and strobes that are low never count. A write that meets only
+some of the reserved bytes therefore clears the whole reservation, and a write
+beside it in the same line leaves it. For example, after an exclusive read of
+8 B at 0x308, a write of 0x300 to 0x307 leaves the reservation, while a write
+of 0x30C to 0x313 clears it.

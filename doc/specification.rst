@@ -138,8 +138,10 @@ Every inserted line is compared with every queued write:
 The exclusive monitor keeps eight reservations per port. Its order point is
 insertion into the queue, which is also the memory order. The outcomes at the
 ports are tabulated in :doc:`interface`. An exclusive read sets its
-reservation, over all of its bytes, when its first line is inserted. Every
-inserted write line clears the reservations whose bytes its strobes touch.
+reservation when its first line is inserted. The reservation covers the beat
+size times the number of beats from the read's address, for FIXED bursts too.
+Every inserted write line clears the reservations whose bytes its strobes
+touch.
 
 A read and a write line are inserted on separate ports, so they can go in
 together. The queue may then order them either way, and the read can return
