@@ -124,12 +124,12 @@ class axi_burst;
   endfunction
 
   // Exclusive accesses the monitor treats as such: at most 128 B, aligned
-  // to their size, with a power-of-two number of bytes
+  // to their size, with a power-of-two number of bytes. The size is beat
+  // bytes times beats for every burst type, FIXED included.
   function bit exclusive_eligible();
     int unsigned n;
     n = total_bytes();
-    return lock && n <= 128 && (n & (n - 1)) == 0 && (addr % n) == 0 &&
-        (burst != AXI_BURST_FIXED || len == 0);
+    return lock && n <= 128 && (n & (n - 1)) == 0 && (addr % n) == 0;
   endfunction
 
   function string describe();

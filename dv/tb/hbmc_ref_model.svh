@@ -39,6 +39,9 @@ class hbmc_ref_model;
   axi_burst open_reads[MAX_PORTS][$];
   axi_burst finished_writes[MAX_PORTS][$];
   reservation_t resv[MAX_PORTS][1 << AXI_ID_BITS];
+  // Outcome predicted for the last exclusive write of each port, coded as
+  // exclusive_outcome() does, or -2 for one done as a normal access
+  int exclusive_prediction[MAX_PORTS];
   // Read beats that a test made uncorrectable on the read path, or whose
   // response it leaves open
   int expect_poison[MAX_PORTS];
@@ -225,7 +228,7 @@ class hbmc_ref_model;
     for (int k = 0; k < finished_writes[b.port].size(); k++) begin
       axi_burst w;
       w = finished_writes[b.port][k];
-      if (w == b || !range_overlap(w, r.addr, r.bytes)) continue;
+      if (w == b || !strobes_touch(w, r.addr, r.bytes)) continue;
       if (w.t_done < r.t_addr) continue;
       if (w.t_first_data > r.t_last && w.t_done < b.start_time() && w.bresp != AXI_RESP_DECERR)
         return 0;
@@ -234,19 +237,30 @@ class hbmc_ref_model;
     for (int k = 0; k < pending_writes[b.port].size(); k++) begin
       axi_burst w;
       w = pending_writes[b.port][k];
-      if (w != b && range_overlap(w, r.addr, r.bytes)) return -1;
+      if (w != b && strobes_touch(w, r.addr, r.bytes)) return -1;
     end
     for (int k = 0; k < stale_writes[b.port].size(); k++)
-    if (range_overlap(stale_writes[b.port][k], r.addr, r.bytes)) return -1;
+    if (strobes_touch(stale_writes[b.port][k], r.addr, r.bytes)) return -1;
     if (live > EXCL_ENTRIES) return -1;
     return 1;
   endfunction
 
-  function bit range_overlap(axi_burst w, bit [AXI_ADDR_BITS-1:0] addr, int unsigned bytes);
-    longint unsigned lo;
-    longint unsigned hi;
-    w.range(lo, hi);
-    return lo < longint'(addr) + bytes && longint'(addr) <= hi;
+  // A write line counts against a reservation only where its strobes are
+  // high, so lanes it leaves unwritten inside the reserved bytes do not
+  function bit strobes_touch(axi_burst w, bit [AXI_ADDR_BITS-1:0] addr, int unsigned bytes);
+    int lo;
+    int hi;
+    longint unsigned line;
+    longint unsigned a;
+    for (int i = 0; i <= int'(w.len); i++) begin
+      w.beat_lanes(i, lo, hi);
+      line = longint'(w.beat_line_addr(i));
+      for (int k = lo; k <= hi; k++) begin
+        a = line + k;
+        if (w.wstrb[i][k] && a >= longint'(addr) && a < longint'(addr) + bytes) return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // A byte already holding a write later in AW order keeps it. Beats of one
@@ -323,6 +337,7 @@ class hbmc_ref_model;
     decerr = burst_decode_error(b);
     outcome = write_outcome(b);
     excl = b.exclusive_eligible() ? exclusive_outcome(b) : -2;
+    if (b.lock) exclusive_prediction[b.port] = excl;
     remove_pending(b);
 
     if (decerr) begin
@@ -359,10 +374,10 @@ class hbmc_ref_model;
       end
     end
 
-    // Every inserted write line clears the reservations it overlaps
+    // Every inserted write line clears the reservations its strobes touch
     for (int id = 0; id < (1 << AXI_ID_BITS); id++) begin
       if (id == b.id && excl != -2) continue;
-      if (resv[b.port][id].valid && range_overlap(
+      if (resv[b.port][id].valid && strobes_touch(
               b, resv[b.port][id].addr, resv[b.port][id].bytes
           )) begin
         if (resv[b.port][id].t_last >= 0 && b.t_first_data > resv[b.port][id].t_last)
@@ -405,6 +420,8 @@ class hbmc_ref_model;
     for (int k = 0; k < stale_writes[b.port].size(); k++)
     if (stale_writes[b.port][k].overlaps(b)) b.overlapping.push_back(stale_writes[b.port][k]);
     open_reads[b.port].push_back(b);
+    // A FIXED burst reserves beat bytes times beats from its address, like
+    // an INCR burst of the same shape, although it reads only one beat's bytes
     if (b.lock && b.exclusive_eligible()) begin
       reservation_t r;
       r.valid = 1;
