@@ -904,5 +904,5 @@ a legal outcome. These runs passed:
    * - Y8
      - Small build, seed 2 of ``top_review_collide_fixed_small``. Port 0 sends an exclusive FIXED read of four 1 B beats at 0x3B4 and gets EXOKAY, and an exclusive FIXED write of four 1 B beats at 0xFC answers OKAY, after which a read returns the older 0x32 at 0xFC. The reference model treats an exclusive FIXED burst of more than one beat as a normal access, so it wants OKAY on the read and the write's 0x00 at 0xFC. Seed 4 fails on an exclusive FIXED read at 0x380 in the same way.
      - none in the RTL, low in the testbench
-     - Open. The interface's table makes only an access over 128 B or misaligned a normal one, so both answers are legal exclusive outcomes and the reference model is stricter than the document. The document does not say which bytes a FIXED exclusive read reserves (the beat's bytes or the burst's total size), and the model needs that rule before it can follow.
-     - ``top_review_collide_fixed_excl_small`` (seed 2, marked xfail)
+     - No RTL change. The interface document now counts the bytes of every exclusive access as the beat size times the beats, so a FIXED burst of N beats is monitored under the same rule as an INCR burst and reserves that many bytes from its address. The AXI protocol allows this because a monitor may watch more bytes than an access touches. The reference model follows the rule, and it now clears a reservation only where a write's strobes are high, as the specification already said. With its old rule, or with a FIXED burst reserving one beat, the model fails ``top_exclusive_fixed_small``.
+     - ``top_review_collide_fixed_excl_small`` (seed 2), which now passes; ``top_exclusive_fixed_small``, ``top_exclusive_wrap_small``, ``top_exclusive_narrow_small``, ``top_exclusive_length_small``, ``top_exclusive_partial_small``
