@@ -684,6 +684,8 @@ and a write line can be inserted in the same cycle.
      - EXOKAY and data written if no other write line with a strobe on a reserved byte was inserted between the two insertions; otherwise OKAY and the data is dropped. The reservation stands from the insertion of the read's first line
    * - Exclusive write whose address or number of bytes differs from the reservation of its ID
      - OKAY and the data is dropped
+   * - Exclusive write that fails, over bytes that another ID has reserved
+     - nothing is written, and the other reservation stays
    * - Exclusive read whose first line is inserted in the same cycle as a write line with a strobe on its reserved bytes
      - the read returns the old or the new bytes, and it leaves no reservation, so the exclusive write that follows answers OKAY
    * - Exclusive write that the queue refuses after its check has passed

@@ -141,7 +141,8 @@ ports are tabulated in :doc:`interface`. An exclusive read sets its
 reservation when its first line is inserted. The reservation covers the beat
 size times the number of beats from the read's address, for FIXED bursts too.
 Every inserted write line clears the reservations whose bytes its strobes
-touch.
+touch. A failed exclusive write writes nothing and clears no reservation of
+another ID.
 
 A read and a write line are inserted on separate ports, so they can go in
 together. The queue may then order them either way, and the read can return
