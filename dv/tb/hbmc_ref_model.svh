@@ -228,7 +228,7 @@ class hbmc_ref_model;
     for (int k = 0; k < finished_writes[b.port].size(); k++) begin
       axi_burst w;
       w = finished_writes[b.port][k];
-      if (w == b || !strobes_touch(w, r.addr, r.bytes)) continue;
+      if (w == b || failed_exclusive(w) || !strobes_touch(w, r.addr, r.bytes)) continue;
       if (w.t_done < r.t_addr) continue;
       if (w.t_first_data > r.t_last && w.t_done < b.start_time() && w.bresp != AXI_RESP_DECERR)
         return 0;
@@ -243,6 +243,11 @@ class hbmc_ref_model;
     if (strobes_touch(stale_writes[b.port][k], r.addr, r.bytes)) return -1;
     if (live > EXCL_ENTRIES) return -1;
     return 1;
+  endfunction
+
+  // A failed exclusive write writes nothing, so it leaves every reservation
+  function bit failed_exclusive(axi_burst w);
+    return w.lock && w.exclusive_eligible() && w.bresp == AXI_RESP_OKAY && !burst_decode_error(w);
   endfunction
 
   // A write line counts against a reservation only where its strobes are
@@ -377,6 +382,7 @@ class hbmc_ref_model;
     // Every inserted write line clears the reservations its strobes touch
     for (int id = 0; id < (1 << AXI_ID_BITS); id++) begin
       if (id == b.id && excl != -2) continue;
+      if (failed_exclusive(b)) break;
       if (resv[b.port][id].valid && strobes_touch(
               b, resv[b.port][id].addr, resv[b.port][id].bytes
           )) begin
