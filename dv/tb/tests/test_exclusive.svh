@@ -31,6 +31,7 @@ task automatic test_exclusive();
     "narrow": exclusive_narrow(p);
     "length": exclusive_length(p);
     "partial": exclusive_partial(p);
+    "failed": exclusive_failed(p);
     default: $fatal(1, "unknown exclusive case %s", name);
   endcase
 endtask
@@ -267,4 +268,20 @@ task automatic exclusive_partial(int p);
   do_burst(w);
   exclusive_write(exclusive(p, 1, 1, 32'h308, 0, 3), 0, "8 B write after a write of one byte");
   exclusive_read_back(p, 32'h300);
+endtask
+
+task automatic exclusive_failed(int p);
+  // ID 2 has no reservation, so its write of ID 1's bytes fails and leaves
+  // ID 1's reservation
+  exclusive_read(exclusive(p, 0, 1, 32'h400, 0, 6), 1, "64 B read of ID 1");
+  exclusive_write(exclusive(p, 1, 2, 32'h400, 0, 6), 0, "64 B write of ID 2 without a read");
+  exclusive_write(exclusive(p, 1, 1, 32'h400, 0, 6), 1, "64 B write of ID 1 after it");
+  exclusive_read_back(p, 32'h400);
+
+  // The same with ID 2's reservation on other bytes
+  exclusive_read(exclusive(p, 0, 1, 32'h440, 0, 3), 1, "8 B read of ID 1");
+  exclusive_read(exclusive(p, 0, 2, 32'h460, 0, 3), 1, "8 B read of ID 2");
+  exclusive_write(exclusive(p, 1, 2, 32'h440, 0, 3), 0, "8 B write of ID 2 at another address");
+  exclusive_write(exclusive(p, 1, 1, 32'h440, 0, 3), 1, "8 B write of ID 1 after it");
+  exclusive_read_back(p, 32'h440);
 endtask
