@@ -115,6 +115,12 @@ module chw_bank_timer_checker
       row.valid && row.req.cmd inside {ROW_REFAB, ROW_RFMAB} |-> open_q == '0)
   else $error("all-bank refresh with a bank open");
 
+  // Per-bank refresh only to a closed bank
+  a_refpb_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row.valid && row.req.cmd inside {ROW_REFPB, ROW_RFMPB} |-> !open_q[row_bank])
+  else $error("per-bank refresh to an open bank");
+
   // Column grants meet their bank, PC and ordering rules
   for (genvar j = 0; j < 2; j++) begin : g_col
     col_place_t col;

@@ -16,12 +16,14 @@ module chw_slot_pack_checker
     input row_cand_t             recfg_pack_row_cand [2],
     input logic                  pack_recfg_row_grant[2],
     input logic                  recfg_mrs_valid,
+    input col_req_t              recfg_mrs_req,
     input logic                  pack_recfg_mrs_grant,
     input row_cand_t             train_pack_row_cand [2],
     input col_cand_t             train_pack_col_cand [2],
     input logic                  pack_train_row_grant[2],
     input logic                  pack_train_col_grant[2],
     input logic                  pwr_valid,
+    input row_req_t              pwr_req,
     input logic                  pack_pwr_grant,
     input pc_grants_t            pack_pc_grants      [2],
     input phy_cmd_t              phy_cmd,
@@ -135,6 +137,94 @@ module chw_slot_pack_checker
     ))
     else $error("PC%0d: row command other than REF or RFM in WDQS training", pc);
 
+    // A granted command is the candidate of the source it was granted to
+    a_txq_row_req :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pack_txq_row_grant[pc] |-> grant_row[pc].valid && grant_row[pc].req == txq_pack_row_cand[pc].req)
+    else $error("PC%0d: txq row grant carries another command", pc);
+
+    a_refresh_row_req :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pack_refresh_grant[pc] |-> grant_row[pc].valid && grant_row[pc].req == refresh_pack_cand[pc].req)
+    else $error("PC%0d: refresh grant carries another command", pc);
+
+    a_recfg_row_req :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pack_recfg_row_grant[pc] |->
+        grant_row[pc].valid && grant_row[pc].req == recfg_pack_row_cand[pc].req)
+    else $error("PC%0d: reconfiguration grant carries another command", pc);
+
+    a_train_row_req :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pack_train_row_grant[pc] |->
+        grant_row[pc].valid && grant_row[pc].req == train_pack_row_cand[pc].req)
+    else $error("PC%0d: training row grant carries another command", pc);
+
+    // No row command goes out without a grant to its source
+    a_row_has_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_row[pc].valid |-> pack_refresh_grant[pc] || pack_recfg_row_grant[pc] ||
+        pack_train_row_grant[pc] || pack_txq_row_grant[pc] || pack_pwr_grant)
+    else $error("PC%0d: row command without a grant", pc);
+
+    // Column commands and column grants match one to one
+    for (genvar j = 0; j < 2; j++) begin : g_col_req
+      a_txq_col_req :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pack_txq_col_grant[pc][j] |->
+          (grant_col[pc][0].valid && grant_col[pc][0].req == txq_pack_col_cand[pc][j].req) ||
+          (grant_col[pc][1].valid && grant_col[pc][1].req == txq_pack_col_cand[pc][j].req))
+      else $error("PC%0d: txq column grant %0d carries another command", pc, j);
+    end
+
+    a_train_col_req :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pack_train_col_grant[pc] |->
+        (grant_col[pc][0].valid && grant_col[pc][0].req == train_pack_col_cand[pc].req) ||
+        (grant_col[pc][1].valid && grant_col[pc][1].req == train_pack_col_cand[pc].req))
+    else $error("PC%0d: training column grant carries another command", pc);
+
+    a_col_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pack_recfg_mrs_grant |->
+        $countones({grant_col[pc][1].valid, grant_col[pc][0].valid}) ==
+        $countones({pack_txq_col_grant[pc], pack_train_col_grant[pc]}))
+    else $error("PC%0d: column commands and column grants differ in number", pc);
+
+    a_mrs_req :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pack_recfg_mrs_grant |-> grant_col[pc][0].valid && grant_col[pc][0].req == recfg_mrs_req)
+    else $error("PC%0d: MRS grant carries another command", pc);
+
+    // A granted txq burst reaches the broadcast with its read tag, window
+    // slot, write entry and last flag, which route its data
+    col_cand_t [1:0] taken_q;
+    logic [1:0] taken_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_valid_q <= '0;
+        taken_q <= '0;
+      end else begin
+        taken_valid_q <= pack_txq_col_grant[pc];
+        taken_q <= txq_pack_col_cand[pc];
+      end
+    end
+
+    function automatic logic carried(col_cand_t cand, col_grant_t grant);
+      return grant.valid && grant.req == cand.req && grant.tag == cand.tag &&
+          grant.win_slot == cand.win_slot && grant.wq_index == cand.wq_index &&
+          grant.last == cand.last;
+    endfunction
+
+    for (genvar j = 0; j < 2; j++) begin : g_col_tag
+      a_col_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          taken_valid_q[j] |-> carried(taken_q[j], pack_pc_grants[pc].col[0]) ||
+          carried(taken_q[j], pack_pc_grants[pc].col[1]))
+      else $error("PC%0d: txq column grant %0d broadcast with another tag", pc, j);
+    end
+
     // The broadcast is this cycle's grants, one cycle later
     a_broadcast :
     assert property (@(posedge clk) disable iff (!rst_n) ##1 pack_pc_grants[pc].row == $past(
@@ -197,6 +287,10 @@ module chw_slot_pack_checker
   assert property (@(posedge clk) disable iff (!rst_n) pack_recfg_mrs_grant |-> recfg_mrs_valid)
   else $error("MRS grant without candidate");
 
+  a_pwr_req :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_pwr_grant |-> grant_row[0].req == pwr_req)
+  else $error("power grant carries another command");
+
   a_pwr_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       pack_pwr_grant |-> !any_row_grant && !any_col_grant && pwr_valid)
@@ -252,12 +346,14 @@ bind chw_slot_pack chw_slot_pack_checker u_chw_slot_pack_checker (
     .recfg_pack_row_cand (recfg_pack_row_cand),
     .pack_recfg_row_grant(pack_recfg_row_grant),
     .recfg_mrs_valid     (recfg_pack_mrs_cand.valid),
+    .recfg_mrs_req       (recfg_pack_mrs_cand.req),
     .pack_recfg_mrs_grant(pack_recfg_mrs_grant),
     .train_pack_row_cand (train_pack_row_cand),
     .train_pack_col_cand (train_pack_col_cand),
     .pack_train_row_grant(pack_train_row_grant),
     .pack_train_col_grant(pack_train_col_grant),
     .pwr_valid           (pwr_pack_cand.valid),
+    .pwr_req             (pwr_pack_cand.req),
     .pack_pwr_grant      (pack_pwr_grant),
     .pack_pc_grants      (pack_pc_grants),
     .phy_cmd             (phy_cmd),
