@@ -11,6 +11,9 @@ chw_axi_rd_split_checker.sv
 chw_axi_rd_checker.sv
 chw_axi_wr_checker.sv
 chw_axi_wbuf_checker.sv
+chw_axi_id_chain_checker.sv
+chw_axi_burst_split_checker.sv
+chw_addr_map_checker.sv
 chw_excl_monitor_checker.sv
 chw_bank_timer_checker.sv
 chw_slot_pack_checker.sv

@@ -12,6 +12,9 @@
 ../../../rtl/sva/chw_axi_wr_checker.sv
 ../../../rtl/sva/chw_axi_wbuf_checker.sv
 ../../../rtl/sva/chw_excl_monitor_checker.sv
+../../../rtl/sva/chw_axi_id_chain_checker.sv
+../../../rtl/sva/chw_axi_burst_split_checker.sv
+../../../rtl/sva/chw_addr_map_checker.sv
 tb_chw_axi_port.sv
 tb_chw_axi_port_large.sv
 tb_chw_axi_port_small.sv
