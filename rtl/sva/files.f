@@ -1,4 +1,5 @@
 chw_fifo_checker.sv
+chw_age_matrix_checker.sv
 chw_skid_buffer_checker.sv
 chw_ram_1r1w_checker.sv
 chw_csr_checker.sv
@@ -22,6 +23,8 @@ chw_dp_queue_checker.sv
 chw_wdp_checker.sv
 chw_rdp_checker.sv
 chw_txq_checker.sv
+chw_txq_free_checker.sv
+chw_txq_order_checker.sv
 chw_pwr_checker.sv
 chw_pwr_channel_checker.sv
 chw_train_checker.sv
