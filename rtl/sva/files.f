@@ -20,6 +20,7 @@ chw_bank_timer_checker.sv
 chw_slot_pack_checker.sv
 chw_chan_timer_checker.sv
 chw_dp_queue_checker.sv
+chw_dp_ram_queue_checker.sv
 chw_wdp_checker.sv
 chw_rdp_checker.sv
 chw_txq_checker.sv

@@ -11,6 +11,7 @@
 ../../../rtl/sva/chw_fifo_checker.sv
 ../../../rtl/sva/chw_ram_1r1w_checker.sv
 ../../../rtl/sva/chw_dp_queue_checker.sv
+../../../rtl/sva/chw_dp_ram_queue_checker.sv
 ../../../rtl/sva/chw_wdp_checker.sv
 ../../../rtl/sva/chw_rdp_checker.sv
 ../../../rtl/sva/chw_bank_timer_checker.sv
