@@ -5,6 +5,7 @@ chw_ram_1r1w_checker.sv
 chw_csr_checker.sv
 chw_csr_errlog_checker.sv
 chw_refresh_checker.sv
+chw_refresh_raa_checker.sv
 chw_recfg_checker.sv
 chw_recfg_arfm_checker.sv
 chw_axi_port_checker.sv

@@ -3,5 +3,6 @@
 -F ../../../rtl/refresh/files.f
 ../../../rtl/sva/chw_fifo_checker.sv
 ../../../rtl/sva/chw_refresh_checker.sv
+../../../rtl/sva/chw_refresh_raa_checker.sv
 tb_refresh.sv
 tb_refresh_small.sv

@@ -778,12 +778,23 @@ module tb_refresh
         run(200);
         act_percent = 0;
         run(40);
-        // Load every counter with 12 by backdoor, as if 12 ACTs had gone to each bank
+        // Load every counter with 12 by backdoor, as if 12 ACTs had gone to each
+        // bank. The counter checkers are off for that edge, because the load is
+        // no command.
+        $assertoff(0, u_dut.g_pc[0].u_pc.u_raa.u_chw_refresh_raa_checker);
+        $assertoff(0, u_dut.g_pc[1].u_pc.u_raa.u_chw_refresh_raa_checker);
         force u_dut.g_pc[0].u_pc.u_raa.raa_q = {NUM_BANKS{8'd12}};
         force u_dut.g_pc[1].u_pc.u_raa.raa_q = {NUM_BANKS{8'd12}};
         @(posedge clk);
         release u_dut.g_pc[0].u_pc.u_raa.raa_q;
         release u_dut.g_pc[1].u_pc.u_raa.raa_q;
+        fork
+          begin
+            @(negedge clk);
+            $asserton(0, u_dut.g_pc[0].u_pc.u_raa.u_chw_refresh_raa_checker);
+            $asserton(0, u_dut.g_pc[1].u_pc.u_raa.u_chw_refresh_raa_checker);
+          end
+        join_none
         for (int pc = 0; pc < 2; pc++) begin
           for (int b = 0; b < NUM_BANKS; b++) ref_raa[pc][b] = 12;
         end

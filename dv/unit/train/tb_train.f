@@ -18,6 +18,7 @@
 ../../../rtl/sva/chw_chan_timer_checker.sv
 ../../../rtl/sva/chw_slot_pack_checker.sv
 ../../../rtl/sva/chw_refresh_checker.sv
+../../../rtl/sva/chw_refresh_raa_checker.sv
 ../../../rtl/sva/chw_recfg_checker.sv
 ../../../rtl/sva/chw_recfg_arfm_checker.sv
 ../../../rtl/sva/chw_train_checker.sv
