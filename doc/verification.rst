@@ -313,10 +313,123 @@ only through the read back, not against the code itself.
 Assertions
 ----------
 
-Every unit has a bound checker in ``rtl/sva``: handshake stability, FIFO
-overflow and underflow, the interlock of R3, no duplicate window entries,
-one-hot grants, no overlap with an ACT, APAR, the refresh limits per SID, no
-MRS while a queue is busy, and commit only with the data paths idle.
+The checkers in ``rtl/sva`` are bound to the modules they check and are
+disabled while that module is in reset. The top-level testbench reads all of
+them and each unit testbench those of its unit, and a failed assertion fails
+its test. A submodule without a checker of its own, such as a queue of
+``chw_txq`` or a placement stage of ``chw_slot_pack``, is checked through the
+checker of its parent. The FIFOs and data-path queues keep a reference copy
+of what was pushed, so every pop is compared with the oldest push, and the
+RAA checker recomputes each counter step from the refresh management rules.
+The debt-limit refresh test loads the RAA counters by backdoor, so it
+switches that checker off for the one edge of the load.
+
+Lint of the shipped builds does not read the checkers. A separate Verilator
+lint run of both builds with the checkers added reports no errors, only
+width and unused-signal warnings in the checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - What it asserts
+   * - ``chw_fifo_checker``
+     - ``chw_fifo``
+     - no push while full and no pop while empty, count in range and equal to the pushes not popped, pops in push order with their data
+   * - ``chw_skid_buffer_checker``
+     - ``chw_skid_buffer``
+     - registered ready, output held stable while stalled, skid entry drained before later arrivals
+   * - ``chw_ram_1r1w_checker``
+     - ``chw_ram_1r1w``
+     - known enables and addresses
+   * - ``chw_age_matrix_checker``
+     - ``chw_age_matrix``
+     - an inserted entry is the youngest, at most one grant per port, only to a requester of the highest rank, and a grant whenever an entry requests
+   * - ``chw_axi_port_checker``
+     - ``chw_axi_port``
+     - AXI channels stable while waiting, legal AW and AR, no ready in reset, queue inserts stable, R bursts not interleaved
+   * - ``chw_axi_rd_split_checker``
+     - ``chw_axi_rd_split``
+     - AR entry and beat register held until taken, ARREADY after reset, burst continuity
+   * - ``chw_axi_burst_split_checker``
+     - ``chw_axi_burst_split``
+     - beat held stable while stalled, AxLEN + 1 beats per burst with first and last flags, burst popped with its last beat
+   * - ``chw_addr_map_checker``
+     - ``chw_addr_map``
+     - output stage held stable while stalled, ready and load of the stage register
+   * - ``chw_axi_id_chain_checker``
+     - ``chw_axi_id_chain``
+     - per-ID order (no slot starts ahead of an older slot of its ID), one chain tail per ID, allocation of free slots only, unblock of the own successor only
+   * - ``chw_axi_rd_checker``
+     - ``chw_axi_rd``
+     - ROB rows allocated free and released once, ready ring bounds, R engine loads
+   * - ``chw_axi_wr_checker``
+     - ``chw_axi_wr``
+     - registered ready, W paired with its AW, burst slots, B order and round robin
+   * - ``chw_axi_wbuf_checker``
+     - ``chw_axi_wbuf``
+     - no queue overflow, the RAM port written whenever data waits, a lone arrival written directly, and every read returning the newest data of each written byte, also of writes still queued or arriving in the read's cycle
+   * - ``chw_excl_monitor_checker``
+     - ``chw_excl_monitor``
+     - one reservation per ID, no reservation left over bytes a write line covers, also one set in the same cycle
+   * - ``chw_txq_checker``
+     - ``chw_txq``
+     - queue counts and ready, single content match, no duplicate window entry, one-hot offers, ACT only to closed and PRE only to open banks, pick readiness, starvation bounds, quiesce
+   * - ``chw_txq_order_checker``
+     - ``chw_txq``
+     - read-after-write and write-after-write waits name a queued write of the same line and hold the waiting entry back until it retires
+   * - ``chw_txq_free_checker``
+     - ``chw_txq_free``
+     - the offered entry is free, its one-hot form matches, and a queue with two free entries is never reported full
+   * - ``chw_bank_timer_checker``
+     - ``chw_bank_timer``
+     - every row and column grant legal for its bank, all-bank and per-bank refresh only to closed banks, ready masks held, tFAW order
+   * - ``chw_chan_timer_checker``
+     - ``chw_chan_timer``
+     - tRREFD, tMRD, tMOD, tRDMRS and exit masks
+   * - ``chw_slot_pack_checker``
+     - ``chw_slot_pack``
+     - one row grant per PC, grants only to candidates and carrying their command and tags, no overlap with an ACT, falling-edge PRE pairing, MRS and power commands alone, APAR
+   * - ``chw_refresh_checker``
+     - ``chw_refresh_pc``
+     - postponement, pull-in and tREFI window limits per SID, REFpb once per round, holds and fallback, no ACT at RAAMMT
+   * - ``chw_refresh_raa_checker``
+     - ``chw_refresh_raa``
+     - each RAA counter against a reference count (ACT adds one, REF subtracts RAA_CNT_DEC and RFM subtracts RAAIMT, with a floor of zero), threshold flags and the zero flag
+   * - ``chw_recfg_checker``
+     - ``chw_recfg_lane``
+     - MRS and PRE only with idle queues and refresh, commit with the data paths idle, drain and mode order
+   * - ``chw_recfg_arfm_checker``
+     - ``chw_recfg``
+     - target level held through a change and written on every channel, only after every RAA drained, no request dropped
+   * - ``chw_dp_queue_checker``
+     - ``chw_dp_queue``, ``chw_dp_shift_queue``
+     - pushes and pops in port order, no overflow or underflow, count equal to the pushes not popped, each popped head valid and equal to the next push
+   * - ``chw_dp_ram_queue_checker``
+     - ``chw_dp_ram_queue``
+     - pushes in port order, no overflow, no read of the row written, the oldest entry read every cycle and output a cycle later with its data
+   * - ``chw_wdp_checker``
+     - ``chw_wdp``
+     - write latency, staging slots, bursts apart on the bus, whole CK lanes, idle pins, state cleared by a DRAM reset
+   * - ``chw_rdp_checker``
+     - ``chw_rdp``
+     - read latency, every captured burst tagged, assembly lookup, queue overflow, DBI state reset after SRX
+   * - ``chw_train_checker``
+     - ``chw_train``
+     - MR8 handshake, WDQS runs in whole cycles, deskew window start, length and gap, candidates held until granted, one report per run
+   * - ``chw_pwr_checker``
+     - ``chw_pwr``
+     - entry from the active state with banks closed, exits from the matching state, minimum stay, holds and status
+   * - ``chw_pwr_channel_checker``
+     - ``chw_channel``
+     - power commands on both PCs together and alone, quiet while powered down, exit times before the next command
+   * - ``chw_csr_checker``
+     - ``chw_csr``
+     - APB setup and access phases, stable while waiting, wait-state bound, no write on error, request pulses, interrupt equal to status and enable
+   * - ``chw_csr_errlog_checker``
+     - ``chw_csr_errlog``
+     - error counts never drop, move only on an event and saturate
 
 Continuous integration
 ----------------------
