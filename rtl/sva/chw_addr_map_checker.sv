@@ -5,6 +5,8 @@ module chw_addr_map_checker
     parameter int CTX_BITS = 1,
     parameter bit OUT_REGISTER = 1'b1
 ) (
+    // A wire stage leaves every port unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                clk,
     input logic                rst_n,
     input logic                in_valid,
@@ -14,6 +16,7 @@ module chw_addr_map_checker
     input dram_line_t          out_line,
     input logic                out_decerr,
     input logic [CTX_BITS-1:0] out_ctx
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A wire stage passes its caller's handshake and is checked there

@@ -19,12 +19,18 @@ module chw_refresh_raa_checker
     input logic                            raa_zero
 );
 
-  raa_thresholds_t thresholds_q;
+  raa_t imt_q;
+  raa_t mmt_q;
   raa_t [NUM_BANKS-1:0] expected_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) thresholds_q <= '0;
-    else thresholds_q <= thresholds;
+    if (!rst_n) begin
+      imt_q <= '0;
+      mmt_q <= '0;
+    end else begin
+      imt_q <= thresholds.imt;
+      mmt_q <= thresholds.mmt;
+    end
   end
 
   // Each counter's next value from its present one: ACT adds one, REF
@@ -64,11 +70,11 @@ module chw_refresh_raa_checker
     // The flags follow the counter and the thresholds of the cycle before
     a_above_imt :
     assert property (@(posedge clk) disable iff (!rst_n)
-        above_imt_q[bank] == (raa_q[bank] != '0 && raa_q[bank] >= thresholds_q.imt));
+        above_imt_q[bank] == (raa_q[bank] != '0 && raa_q[bank] >= imt_q));
 
     a_at_mmt :
     assert property (@(posedge clk) disable iff (!rst_n)
-        at_mmt_q[bank] == (raa_q[bank] != '0 && raa_q[bank] >= thresholds_q.mmt));
+        at_mmt_q[bank] == (raa_q[bank] != '0 && raa_q[bank] >= mmt_q));
   end
 
   a_zero :

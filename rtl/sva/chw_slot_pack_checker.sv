@@ -211,11 +211,14 @@ module chw_slot_pack_checker
       end
     end
 
+    // Only the routing fields are compared
+    /* verilator lint_off UNUSEDSIGNAL */
     function automatic logic carried(col_cand_t cand, col_grant_t grant);
       return grant.valid && grant.req == cand.req && grant.tag == cand.tag &&
           grant.win_slot == cand.win_slot && grant.wq_index == cand.wq_index &&
           grant.last == cand.last;
     endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar j = 0; j < 2; j++) begin : g_col_tag
       a_col_tag :

@@ -10,7 +10,10 @@ module chw_txq_order_checker
     input logic       [QUEUE_DEPTH-1:0] read_alloc,
     input dram_line_t                   read_insert_line,
     input logic                         read_insert_wait,
+    // Only the index bits of this depth name an entry
+    /* verilator lint_off UNUSEDSIGNAL */
     input qidx_t                        read_insert_index,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [QUEUE_DEPTH-1:0] read_wait_valid,
     input qidx_t      [QUEUE_DEPTH-1:0] read_wait_index,
     input logic       [QUEUE_DEPTH-1:0] read_taken,
@@ -19,7 +22,10 @@ module chw_txq_order_checker
     input logic       [QUEUE_DEPTH-1:0] write_alloc,
     input dram_line_t                   write_insert_line,
     input logic                         write_insert_wait,
+    // Only the index bits of this depth name an entry
+    /* verilator lint_off UNUSEDSIGNAL */
     input qidx_t                        write_insert_index,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [QUEUE_DEPTH-1:0] write_wait_valid,
     input qidx_t      [QUEUE_DEPTH-1:0] write_wait_index,
     input logic       [QUEUE_DEPTH-1:0] write_taken
