@@ -325,8 +325,10 @@ The debt-limit refresh test loads the RAA counters by backdoor, so it
 switches that checker off for the one edge of the load.
 
 Lint of the shipped builds does not read the checkers. A separate Verilator
-lint run of both builds with the checkers added reports no errors, only
-width and unused-signal warnings in the checkers.
+lint run of both builds with the checkers added reports no errors. It warns
+of unused signals and widths in the checkers of ``chw_axi_rd_split``,
+``chw_csr``, ``chw_excl_monitor``, ``chw_pwr``, ``chw_recfg_lane``,
+``chw_refresh_pc`` and ``chw_txq``.
 
 .. list-table::
    :header-rows: 1
