@@ -870,7 +870,7 @@ a legal outcome. These runs passed:
      - Port 0, a FIXED write of four 8 B beats at 0xCD. Beat 0 writes 0x7B to byte 0xCE and merges into an open entry of line 0xC0, which is picked before beat 1 arrives, so beats 1 to 3 go to a new entry that waits for it. Beat 2 writes 0xCB to byte 0xCE. Two reads of the line, accepted 10 and 13 cycles before the burst's AW and still queued, issue between the two WRs and return 0x7B. The reference model takes only the last beat of a FIXED write as its data, expects 0x14 or 0xCB and fails the test.
      - none in the RTL, low in the testbench
      - No RTL change. Each beat is a line insert of its own, and the interface's table lets a read that meets a write return the old or the new bytes of each line, so a read ordered between two beats may return the earlier beat. The reference model now accepts, byte by byte, the old value or the value of any beat of an overlapping write that is newer than its snapshot, and the interface document states the rule for FIXED bursts below its ordering table. With the read data changed to 7C at byte 0xCE the model still fails the test.
-     - ``top_review_collide_fixed_small`` (seed 1, 600 bursts), which now passes. Seeds 2 and 4 fail on the case of row Y8.
+     - ``top_review_collide_fixed_small`` (seed 1, 600 bursts), which now passes. Seeds 2 and 4 pass since row Y8 was closed.
    * - Y2
      - Write beats in every cycle and an RMW fill in every cycle on one port. Fills take the write-buffer port first, so W writes queue behind them, and the port queue holds four entries.
      - high, if reachable

@@ -43,7 +43,11 @@ Reference model (``dv/tb``)
    A read must return, byte by byte, a value that some write allowed by the
    ordering rules of :doc:`interface` could have left; a read after the BRESP
    of a write must see that write or newer. It also predicts exclusive
-   outcomes, DECERR, SLVERR with RUSER, and per-ID order.
+   outcomes, DECERR, SLVERR with RUSER, and per-ID order. Its exclusive
+   rules cover every burst shape. The tests ``top_exclusive_fixed_small``,
+   ``top_exclusive_wrap_small``, ``top_exclusive_narrow_small``,
+   ``top_exclusive_length_small``, ``top_exclusive_partial_small`` and
+   ``top_exclusive_failed_small`` drive one shape or outcome each.
 
 Ordering models (``dv/murphi``, ``make model``)
    ``ordering_messages.m`` models one PC at message level: two host writes with

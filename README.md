@@ -5,10 +5,11 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-This is release 1.0, on revision 05ebae8 of the RTL. Every feature of the
-requirements is built, each target that `make pnr` runs has passed on this
-RTL, and the known issues below, which list the targets it misses, hold no
-data corruption or hang.
+Every feature of the requirements is built on revision 05ebae8 of the RTL,
+and each target that `make pnr` runs has passed on it. Release 1.0 waits on
+two register races of reconfiguration that break device rules (design
+review, rows Z1 and Z2); the known issues below list them with the targets
+that are missed.
 
 Each AXI burst is split into 64 B lines, queued per PC and scheduled
 first-ready first-come onto the row and column slots that the two PCs of a
@@ -272,10 +273,30 @@ a test, a probe, or a review of the design or of its tests.
 - The controller has no tPPD timer. The HBM3 operations chapter lets two
   precharges go in one CK subject to tPPD and gives no value, so a device
   whose tPPD is longer than half a CK is not supported.
-- While initialization runs, the ARFM level follows the LEVEL field every
-  cycle until every channel is open, so a LEVEL write without REQ after the
-  initialization's MR8 would leave MR8 and the RAA thresholds apart until
-  the next ARFM change. This was found by reading the RTL and is not tested.
+- `top_review2_init_level_small` fails (marked xfail). While
+  initialization runs, the ARFM level follows the LEVEL field every cycle
+  until every channel is open, so a LEVEL write without REQ after the
+  initialization's MR8 leaves MR8 and the RAA thresholds apart until the
+  next ARFM change, and the channel model then reports ACT at or above
+  RAAMMT (design review, row Z1).
+- `top_review2_shadow_race_small` fails (marked xfail). A shadow timing or
+  ECC_EN write made while UPDATE_BUSY is set joins the running update,
+  where the register document says the request copies the set, and the
+  channel model reports RD 1 to 9 CK early (design review, row Z2).
+- Turning ECC_EN on by an update over lines written with host ECC off makes
+  about 13% of their later reads come back OKAY with one symbol changed,
+  and the rest poisoned (design review, row Z3). Software must rewrite such
+  lines after the update.
+- MR1 and MR2 are not range-checked. A read latency outside 2 to 65 or a
+  write latency outside 3 to 33 stops reads or write data for good, which
+  only assertions of the data-path checkers see (design review, row Z4).
+- The read capture frames bursts by counting valid lanes, so a valid lane
+  dropped or added by the PHY shifts the framing for good, and a dropped
+  burst can hold reconfiguration (design review, row Z5). The channel model
+  cannot inject such a fault.
+- ECC_CORR counts fewer events than bursts under streaming reads with a
+  failed pin, because two reports in one cycle are merged (design review,
+  row Z6).
 - After a training read the DBI check of the first UI of the next host read
   is skipped, because the read DBI mirror is unknown there, so a real DBI
   fault on that one UI is not logged.
@@ -293,11 +314,6 @@ a test, a probe, or a review of the design or of its tests.
   read where the specification's rule gives 32 (34 and 32 against 24 at
   WR_LOW 8). The overshoot is about the depth of the issue window.
   `top_batch_hold_small` shows that writes are held below WR_HIGH.
-- `top_review_collide_fixed_excl_small` fails (marked xfail). The port
-  answers an exclusive FIXED burst of more than one beat as exclusive, while
-  the reference model takes it as a normal access. The interface document
-  does not say which bytes such a read reserves, so the model cannot follow
-  until that rule is written (design review, row Y8).
 - Across channels, the ARFM change's wait for RAA to reach zero everywhere is
   checked only by an assertion on the refresh units' own zero flags
   (`chw_recfg_arfm_checker`). Each channel model checks its own RAA at its
