@@ -1,4 +1,5 @@
 ../../rtl/pkg/chw_pkg.sv
+rs_check_pkg.sv
 tb_cover_pkg.sv
 hbm3_model_pkg.sv
 hbm3_storage.sv

@@ -3,6 +3,7 @@
 module tb_hbmc
   import chw_pkg::*;
   import tb_hbmc_pkg::*;
+  import rs_check_pkg::*;
 #(
     parameter int NUM_CHANNELS = 4,
     parameter int SID_BITS = 2,

@@ -2,10 +2,10 @@
 package tb_hbmc_pkg;
 
   import chw_pkg::*;
+  import rs_check_pkg::*;
 
   `include "axi_burst.svh"
   `include "hbmc_addr_map.svh"
-  `include "rs_check.svh"
   `include "hbmc_ref_model.svh"
   `include "axi_master.svh"
   `include "apb_master.svh"

@@ -5,6 +5,7 @@ module tb_hbm3_model #(
 
   import chw_pkg::*;
   import hbm3_model_pkg::*;
+  import rs_check_pkg::*;
   import tb_hbm3_frames_pkg::*;
 
   localparam longint RESET_FRAMES = 4;
@@ -1074,6 +1075,65 @@ module tb_hbm3_model #(
     endcase
   endtask
 
+  // The testbench's RS encoder and syndrome check against the reedsolo vectors
+  task automatic case_rs_vectors();
+    string path;
+    string line;
+    int file;
+    int status;
+    int position;
+    int count[3];
+    logic [8*RS_SYMBOLS-1:0] received;
+    logic [8*DQ_BITS-1:0] message;
+    logic [BURST_UI-1:0][DQ_BITS-1:0] dq;
+    logic [BURST_UI-1:0][ECC_BITS-1:0] ecc;
+    logic [7:0] magnitude;
+    rs_check::rs_result_e result;
+    if (!$value$plusargs("vectors=%s", path)) path = "dv/tests/cases/rs_vectors.txt";
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    count = '{0, 0, 0};
+    while ($fgets(line, file)) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %h %h", status, received, message) != 3) continue;
+
+      // Bit u of pin j's symbol is that pin in UI u
+      magnitude = '0;
+      for (int j = 0; j < RS_SYMBOLS; j++) begin
+        magnitude ^= received[8*j+:8];
+        for (int u = 0; u < BURST_UI; u++)
+        if (j < DQ_BITS) dq[u][j] = received[8*j+u];
+        else ecc[u][j-DQ_BITS] = received[8*j+u];
+      end
+      result = rs_check::classify(dq, ecc, position);
+      case (status)
+        0: begin
+          if (result != rs_check::RS_CLEAN)
+            fail($sformatf("clean vector %h: %s", received, result.name()));
+          if (rs_check::encode(dq) !== ecc)
+            fail($sformatf("clean vector %h: encoder gives %h", received, rs_check::encode(dq)));
+        end
+        1: begin
+          if (result != rs_check::RS_CORRECTABLE)
+            fail($sformatf("corrected vector %h: %s", received, result.name()));
+          else if (position < DQ_BITS) received[8*position+:8] ^= magnitude;
+          if (received[8*DQ_BITS-1:0] !== message)
+            fail($sformatf("corrected vector: message %h, reedsolo gives %h",
+                           received[8*DQ_BITS-1:0], message));
+        end
+        default: begin
+          if (result != rs_check::RS_UNCORRECTABLE)
+            fail($sformatf("uncorrectable vector %h: %s", received, result.name()));
+        end
+      endcase
+      count[status]++;
+    end
+    $fclose(file);
+    $display("rs_vectors: %0d clean, %0d corrected and %0d uncorrectable vectors", count[0],
+             count[1], count[2]);
+    if (count[0] == 0 || count[1] == 0 || count[2] == 0) fail("a kind of vector is missing");
+  endtask
+
   // Read faults injected per burst; a burst takes the injections pending at
   // its first UI (CK of the RD + RL)
   task automatic case_inject();
@@ -1462,6 +1522,7 @@ module tb_hbm3_model #(
       "deskew_read_stuck": case_deskew_read_stuck();
       "derr_wdqs": case_derr_wdqs();
       "storage_init": case_storage_init();
+      "rs_vectors": case_rs_vectors();
       "legal_small": case_legal_small();
       "legal_random": case_legal_random();
       "legal_self_refresh": case_legal_self_refresh();
