@@ -67,6 +67,11 @@
 //   MR6), MR0 and MR8.
 // - Every violation is counted and reported with $error. The write DBIac rule
 //   is checked against the last UI driven on the write lanes.
+// - The ECC pins of a write burst are checked as driven, before any eye skew,
+//   against our own RS(34,32) encoder of the DQ message after DBI decode, or
+//   against zero with host ECC off. The controller's ECC_EN is not on the
+//   pins, so the check runs only once the testbench passes the mode, and
+//   writes to the reserved training row are left out while host ECC is on.
 // - Times in messages and in the log are halves from the first clock edge.
 //
 // Testbench interface (call through the instance):
@@ -79,6 +84,7 @@
 //   set_refresh_device(refresh_cfg_t)   the same, from the refresh registers
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_train_row(pc, enable, row)  reserved training row, which names a wake
+//   set_host_ecc(mode)              ECC pins checked as code, as zero, or not
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
 //   set_wdqs_period(pc, half_ck)    codes per half CK, 0 for a single edge
 //   set_wdqs_noise(pc, width, percent)
@@ -234,6 +240,10 @@ module hbm3_channel_model
   bit train_row_valid[MAX_PCS] = '{1'b0, 1'b0};
   int train_row[MAX_PCS] = '{0, 0};
 
+  function automatic bit training_row(int pc, int bank, int row);
+    return train_row_valid[pc] && bank == 0 && row == train_row[pc];
+  endfunction
+
   // An alignment starts with the MR8 write that sets WDQS2CK and a deskew
   // window with the ACT of bank 0 on the reserved row
   function automatic string wake_class(cmd_e cmd, int pc, int bank, int row, int mr_addr,
@@ -243,7 +253,7 @@ module hbm3_channel_model
       CMD_REFAB, CMD_REFPB, CMD_RFMAB, CMD_RFMPB: return "refresh";
       CMD_PDE, CMD_SRE: return "entry";
       CMD_ACT:
-      return (train_row_valid[pc] && bank == 0 && row == train_row[pc]) ? "training" : "traffic";
+      return training_row(pc, bank, row) ? "training" : "traffic";
       default: return "traffic";
     endcase
   endfunction
@@ -590,7 +600,7 @@ module hbm3_channel_model
                       int'(mr[3]), int'(mr[4]));
         if (write)
           data_bus.schedule_write(pc, bank, row, col, UI_PER_CK * (ck_index + write_latency()),
-                                  half, mr[0][1], mr[0][5]);
+                                  half, mr[0][1], mr[0][5], training_row(pc, bank, row));
         else
           data_bus.schedule_read(pc, bank, row, col, UI_PER_CK * (ck_index + read_latency()), half,
                                  mr[0][0], mr[0][4]);
@@ -767,7 +777,15 @@ module hbm3_channel_model
 
   final begin
     viol_e kind_value;
+    int ecc_bursts;
     tb_cover_pkg::print();
+    ecc_bursts = data_bus.ecc_code_checks + data_bus.ecc_zero_checks + data_bus.ecc_training_skips;
+    if (ecc_bursts != 0) begin
+      $write("%s: ECC pins of %0d write bursts checked against the code, ", report.name,
+             data_bus.ecc_code_checks);
+      $display("%0d against zero, %0d training writes left out", data_bus.ecc_zero_checks,
+               data_bus.ecc_training_skips);
+    end
     if (report.total != 0) begin
       $display("%s: %0d violations", report.name, report.total);
       for (int kind = 0; kind < V_NUM_KINDS; kind++) begin
@@ -837,6 +855,10 @@ module hbm3_channel_model
   function automatic void set_train_row(int pc, bit enable, int row);
     train_row_valid[pc] = enable;
     train_row[pc] = row;
+  endfunction
+
+  function automatic void set_host_ecc(host_ecc_e mode);
+    data_bus.host_ecc = mode;
   endfunction
 
   function automatic void set_wdqs2ck_bit(int op_bit);

@@ -4,6 +4,7 @@ package hbm3_data_pkg;
   import chw_pkg::*;
   import hbm3_model_pkg::*;
   import hbm3_storage_pkg::*;
+  import rs_check_pkg::*;
 
   // Deskew groups T0 to T5 of one PC (HBM3 operations chapter, Tables 38 and
   // 39, DWORD0 numbering). The redundant pins and RDQS are not modelled, and
@@ -50,7 +51,10 @@ package hbm3_data_pkg;
     longint command_half;
     bit dbi_enable;
     bit dpar_enable;
+    bit training;
     burst_t value;
+    logic [BURST_BITS-1:0] driven_data;
+    logic [BURST_UI-1:0][ECC_BITS-1:0] driven_ecc;
     bit missing_flagged;
     bit rule_flagged;
     bit dpar_flagged;
@@ -63,6 +67,10 @@ package hbm3_data_pkg;
   class hbm3_data_bus;
     hbm3_report report;
     hbm3_storage storage;
+    host_ecc_e host_ecc;
+    int ecc_code_checks;
+    int ecc_zero_checks;
+    int ecc_training_skips;
 
     hbm3_burst write_ui[MAX_PCS][longint];
     hbm3_burst read_ui[MAX_PCS][longint];
@@ -104,6 +112,10 @@ package hbm3_data_pkg;
     function new(hbm3_report sink, hbm3_storage memory);
       report = sink;
       storage = memory;
+      host_ecc = HOST_ECC_UNCHECKED;
+      ecc_code_checks = 0;
+      ecc_zero_checks = 0;
+      ecc_training_skips = 0;
       write_eye_stuck = 1'b0;
       read_eye_stuck = 1'b0;
       for (int pc = 0; pc < MAX_PCS; pc++) begin
@@ -164,7 +176,7 @@ package hbm3_data_pkg;
     endfunction
 
     function void schedule_write(int pc, int bank, int row, int col, longint start_ui, longint half,
-                                 bit dbi_enable, bit dpar_enable);
+                                 bit dbi_enable, bit dpar_enable, bit training);
       hbm3_burst burst = new();
       burst.pc = pc;
       burst.bank = bank;
@@ -174,7 +186,10 @@ package hbm3_data_pkg;
       burst.command_half = half;
       burst.dbi_enable = dbi_enable;
       burst.dpar_enable = dpar_enable;
+      burst.training = training;
       burst.value = '0;
+      burst.driven_data = '0;
+      burst.driven_ecc = '0;
       void'(claim(pc, start_ui, burst, 1'b1));
     endfunction
 
@@ -295,6 +310,12 @@ package hbm3_data_pkg;
         end
         write_previous[pc] = driven.dq;
         write_previous_dbi[pc] = burst.dbi_enable ? driven.dbi : '0;
+        raw = driven.dq;
+        if (burst.dbi_enable)
+          for (int lane = 0; lane < DBI_BITS; lane++)
+          if (driven.dbi[lane]) raw[8*lane+:8] = ~raw[8*lane+:8];
+        burst.driven_data[DQ_BITS*index+:DQ_BITS] = raw;
+        burst.driven_ecc[index] = driven.ecc;
 
         // Store what the device sampled
         raw = received.dq;
@@ -306,8 +327,52 @@ package hbm3_data_pkg;
         burst.value.dbi[index] = received.dbi;
         burst.value.dpar[index] = received.dpar;
       end
-      if (index == BURST_UI - 1) storage.write(pc, burst.bank, burst.row, burst.col, burst.value);
+      if (index == BURST_UI - 1) begin
+        if (!burst.missing_flagged) check_write_ecc(burst);
+        storage.write(pc, burst.bank, burst.row, burst.col, burst.value);
+      end
       return dpar_error;
+    endfunction
+
+    // Symbols of ECC1 and ECC0, bit u of each from UI u
+    function logic [8*ECC_BITS-1:0] ecc_symbols(logic [BURST_UI-1:0][ECC_BITS-1:0] pins);
+      logic [ECC_BITS-1:0][7:0] symbol;
+      for (int u = 0; u < BURST_UI; u++)
+      for (int pin = 0; pin < ECC_BITS; pin++) symbol[pin][u] = pins[u][pin];
+      return symbol;
+    endfunction
+
+    // ECC pins of a whole write burst as the controller drove them. With host
+    // ECC on they must hold the code's check symbols of the DQ message after
+    // DBI decode, and with it off they must be low. Writes to the reserved
+    // training row carry the deskew pattern on the ECC pins instead, so they
+    // are checked only with host ECC off.
+    function void check_write_ecc(hbm3_burst burst);
+      logic [BURST_UI-1:0][ECC_BITS-1:0] expected;
+      case (host_ecc)
+        HOST_ECC_ON: begin
+          if (burst.training) begin
+            ecc_training_skips++;
+            return;
+          end
+          expected = rs_check::encode(burst.driven_data);
+          ecc_code_checks++;
+        end
+        HOST_ECC_OFF: begin
+          expected = '0;
+          ecc_zero_checks++;
+        end
+        default: return;
+      endcase
+      if (burst.driven_ecc === expected) return;
+      report.flag(V_WR_ECC, burst.command_half, $sformatf(
+                  "write burst of PC%0d at UI %0d: ECC1/ECC0 symbols %h where %s gives %h",
+                  burst.pc,
+                  burst.start_ui,
+                  ecc_symbols(burst.driven_ecc),
+                  host_ecc == HOST_ECC_ON ? "the code" : "host ECC off",
+                  ecc_symbols(expected)
+                  ));
     endfunction
 
     // Injections are taken by a burst at its first UI

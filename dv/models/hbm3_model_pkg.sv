@@ -91,6 +91,7 @@ package hbm3_model_pkg;
     V_BUS_COLLISION,
     V_WR_DPAR,
     V_WR_DBI_RULE,
+    V_WR_ECC,
     V_CA_PARITY,
     V_APAR_UNCHECKED,
     V_NUM_KINDS
@@ -101,6 +102,14 @@ package hbm3_model_pkg;
     PWR_POWER_DOWN,
     PWR_SELF_REFRESH
   } pwr_e;
+
+  // Host ECC as the controller was set up, which decides what the ECC pins
+  // of a write must carry
+  typedef enum int {
+    HOST_ECC_UNCHECKED,
+    HOST_ECC_ON,
+    HOST_ECC_OFF
+  } host_ecc_e;
 
   // Pin fault injected on reads
   typedef enum int {

@@ -132,6 +132,28 @@ module tb_hbmc
       .phy_reset_n(phy_reset_n)
   );
 
+  // Host ECC as the controller takes it, which the channel models check the
+  // ECC pins against: ECC_EN's reset value, then ECC_EN of each CTRL write
+  // that sets INIT_REQ. An update also takes ECC_EN, which the models do not
+  // follow, so an update after a change of ECC_EN fails the test.
+  bit host_ecc = 1'b1;
+  bit ctrl_ecc_en = 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_ecc <= 1'b1;
+      ctrl_ecc_en <= 1'b1;
+    end else if (apb_if.psel && apb_if.penable && apb_if.pready && apb_if.pwrite &&
+                 !apb_if.pslverr && apb_if.pstrb[0]) begin
+      if (apb_if.paddr == APB_ADDR_BITS'(REG_CTRL)) begin
+        ctrl_ecc_en <= apb_if.pwdata[4];
+        if (apb_if.pwdata[0]) host_ecc <= apb_if.pwdata[4];
+      end
+      if (apb_if.paddr == APB_ADDR_BITS'(REG_UPDATE) && apb_if.pwdata[3:0] != 0 &&
+          ctrl_ecc_en != host_ecc)
+        tb_fail("an update takes a new ECC_EN, which the channel models do not follow");
+    end
+  end
+
   // Channel models
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
     phy_wr_t channel_wr[2];
@@ -164,6 +186,10 @@ module tb_hbmc
     );
 
     tb_channel_proxy #(.CHANNEL(c)) u_proxy ();
+
+    initial u_model.set_host_ecc(hbm3_model_pkg::HOST_ECC_ON);
+    always @(host_ecc)
+      u_model.set_host_ecc(host_ecc ? hbm3_model_pkg::HOST_ECC_ON : hbm3_model_pkg::HOST_ECC_OFF);
 
     initial channels[c] = u_proxy.make();
   end

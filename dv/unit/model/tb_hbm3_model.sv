@@ -1071,6 +1071,45 @@ module tb_hbm3_model #(
         run_out();
         if (u_model.backdoor_read(0, 0, 1, 0).data !== data) fail("DBI decode stored wrong data");
       end
+      "wr_ecc": begin
+        logic [15:0] good;
+        logic [15:0] swapped;
+        logic [15:0] flipped;
+        logic [255:0] other = random_burst();
+        expect_kind(V_WR_ECC, 2);
+        u_model.set_host_ecc(HOST_ECC_ON);
+        u_model.set_train_row(1, 1'b1, 7);
+        frames.mrs(b, 0, 8'h02);
+        frames.act(b + 20, 0, 0, 1);
+        frames.act(b + 23, 1, 0, 7);
+        good = rs_check::encode(data);
+        frames.wr(b + 40, 0, 0, 0, data, good);
+
+        // ECC0 and ECC1 exchanged, then one bit of ECC1 in UI 5
+        swapped = rs_check::encode(other);
+        for (int ui = 0; ui < BURST_UI; ui++) swapped[2*ui+:2] = {swapped[2*ui], swapped[2*ui+1]};
+        if (swapped == rs_check::encode(other)) swapped[0] ^= 1'b1;
+        frames.wr(b + 44, 0, 0, 1, other, swapped);
+        flipped = good;
+        flipped[11] ^= 1'b1;
+        frames.wr(b + 48, 0, 0, 2, data, flipped);
+
+        // The training row carries a pattern of its own on the ECC pins
+        frames.wr(b + 42, 1, 0, 0, data, 16'h5A5A);
+        run_out();
+        if (u_model.backdoor_read(0, 0, 1, 0).ecc !== good) fail("ECC pins stored wrong");
+      end
+      "wr_ecc_off": begin
+        expect_kind(V_WR_ECC, 2);
+        u_model.set_host_ecc(HOST_ECC_OFF);
+        u_model.set_train_row(0, 1'b1, 1);
+        frames.act(b + 20, 0, 0, 1);
+        frames.act(b + 23, 0, 4, 2);
+        frames.wr(b + 40, 0, 0, 0, data, '0);
+        frames.wr(b + 44, 0, 0, 1, data, 16'h0100);
+        frames.wr(b + 48, 0, 4, 0, data, rs_check::encode(data) | 16'h0001);
+        run_out();
+      end
       default: $fatal(1, "unknown data rule %s", rule);
     endcase
   endtask
