@@ -62,6 +62,7 @@ task automatic run_named_test(string name);
     "rmw_nofill": test_rmw_nofill();
     "poison_partial": test_poison_partial();
     "ecc_pins": test_ecc_pins();
+    "ecc_off": test_ecc_off();
     "exclusive": test_exclusive();
     "turnaround": test_turnaround();
     "dpar_dbi": test_dpar_dbi();

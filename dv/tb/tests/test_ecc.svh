@@ -203,3 +203,25 @@ task automatic test_ecc_pins();
   if (uncorrectable < 16 * ports.size())
     tb_fail($sformatf("ECC_UNCORR count %0d below %0d", uncorrectable, 16 * ports.size()));
 endtask
+
+// Host ECC off: the channel models check that every write drives its ECC
+// pins low, and reads return the stored data without correction
+task automatic test_ecc_off();
+  int capacity;
+  capacity = 1024;
+  reset_dut();
+  foreach (channels[c]) channels[c].set_random_init(0, 1);
+  init_controller(0, capacity, 0);
+  for (int p = 0; p < NUM_PORTS; p++) model.set_filled(p);
+  foreach (masters[p]) masters[p].set_backpressure(10, 80, 3, 0);
+
+  random_traffic(150, 0, capacity * LINE_BYTES, 50, 8, 16);
+  wait_idle(40_000);
+
+  foreach (masters[p]) begin
+    masters[p].set_backpressure(0, 100, 0, 0);
+    for (int a = 0; a < capacity * LINE_BYTES; a += 4096)
+    masters[p].submit(make_burst(p, 0, AXI_ID_BITS'(a / 4096), a, 63));
+  end
+  wait_idle(40_000, "read back");
+endtask
