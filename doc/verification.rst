@@ -17,7 +17,12 @@ HBM3 channel model (``dv/models``)
    time in halves, and checks bank state, every timer of :doc:`interface`, the
    Table 32 pairings, CA parity (driving AERR), RAA per bank, and the refresh
    ledger per SID with the REFpb rounds. It stores data, applies write DBIac and
-   drives reads with DBIac and its state resets, and checks write DPAR. It can
+   drives reads with DBIac and its state resets, and checks write DPAR. It
+   checks the ECC pins of every write burst as driven against its own
+   RS(34,32) encoder of the DQ message after DBI decode, or against zero when
+   the testbench saw ECC_EN low in the CTRL write that started
+   initialization. With host ECC on, writes to the reserved training row
+   carry the deskew pattern and are left out. It can
    inject failed pins, SEV codes, DPAR and DBI errors on reads, WDQS skew seen
    on DERR, and a separate read and write eye per deskew group. The phase
    detector behind DERR can repeat every CK, with Late codes for half a CK
@@ -74,7 +79,7 @@ Test levels
      - What it covers
    * - ``model.list``
      - channel model alone
-     - every rule broken once on purpose, expecting exactly that violation; legal sequences expecting none
+     - every rule broken once on purpose, expecting exactly that violation; legal sequences expecting none; the testbench's RS encoder and syndrome check against reedsolo
    * - ``axi.list``
      - ``chw_axi_port``
      - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, initialization fill, reset in traffic, random traffic
@@ -95,7 +100,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
+     - both builds: traffic, ordering, RMW, ECC on and off, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
@@ -307,8 +312,13 @@ so these tests compare no read data. The count of bytes compared that a test
 prints includes bytes without an expected value. After a reset the model
 forgets memory, because the DRAM is reset too, so a read of a line not written
 since is not compared. A test passes with bursts still open unless it waits for
-them itself. At the top level the ECC check symbols on the pins are checked
-only through the read back, not against the code itself.
+them itself.
+
+The ECC pin check can fail too. Copies of the channel model that swapped the
+two check symbols of one write burst, or flipped one ECC0 bit of one burst,
+only as the check sees them, failed ``top_random_small`` and
+``top_ecc_off_small`` with one ``V_WR_ECC`` violation each, while their read
+backs compared the same bytes as without the fault.
 
 Assertions
 ----------
