@@ -68,13 +68,26 @@ module chw_recfg
   logic arfm_write;
   logic arfm_commit;
   logic [1:0] level_target;
+  logic init_seen_q;
+  logic init_start;
+
+  // Initialization request, first cycle only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 1'b0;
+    end else if (csr_init_req) begin
+      init_seen_q <= 1'b1;
+    end
+  end
+
+  assign init_start = csr_init_req && !init_seen_q;
 
   chw_recfg_arfm #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_arfm (
       .clk         (clk),
       .rst_n       (rst_n),
-      .init_req    (csr_init_req),
+      .init_req    (init_start),
       .all_open    (recfg_csr_init_done),
       .arfm_req    (csr_arfm_req),
       .arfm_level  (csr_arfm_level),

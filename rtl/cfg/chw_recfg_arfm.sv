@@ -29,8 +29,9 @@ module chw_recfg_arfm #(
   logic [1:0] pending_level_q;
   logic [1:0] target_q;
 
-  // A level requested before initialization is written by the init MRS
-  // sequence itself, because every RAA counter is zero then.
+  // Initialization writes the level of its request cycle (init_req is high
+  // for that cycle only), because every RAA counter is zero then. A LEVEL
+  // write after it waits for an ARFM request like one after initialization.
   // The lanes build MR8 from the target for the whole change, so the target
   // is taken only when a change starts. A request that arrives meanwhile
   // waits in the pending level and starts the next change.
