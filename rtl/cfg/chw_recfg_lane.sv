@@ -85,6 +85,8 @@ module chw_recfg_lane
   lane_op_e op_q;
   lane_op_e op_next;
   mr_file_t active_mr_q;
+  request_set_t pending_set_q;
+  request_set_t current_set_q;
   logic [NUM_MRS-1:0] mrs_mask_q;
   logic [NUM_MRS-1:0] mrs_mask_next;
   logic [POWER_UP_BITS-1:0] power_up_q;
@@ -109,6 +111,31 @@ module chw_recfg_lane
   row_cand_t [1:0] row_cand_q;
   col_cand_t mrs_cand_q;
 
+  // Request copies
+  // An update request copies the shadows into the pending set, and the update
+  // works from the current set, which takes the pending set when the update
+  // starts. Shadow writes after a request therefore wait for the next one,
+  // also while an update runs. Initialization loads the current set itself.
+  // RL, WL and the auto-precharge values come from the MR file and T_POWER_UP
+  // only from INIT_REQ, so the copies hold zero there and synthesis drops
+  // those flops.
+  request_set_t shadow_set;
+  logic update_start;
+
+  always_comb begin
+    shadow_set.timing = shadow_timing;
+    shadow_set.timing.rl = '0;
+    shadow_set.timing.wl = '0;
+    shadow_set.timing.ap_rtp = '0;
+    shadow_set.timing.ap_wr = '0;
+    shadow_set.timing.ap_ras = '0;
+    shadow_set.timing.power_up = '0;
+    shadow_set.mrs = mr_shadow;
+    shadow_set.mrs[MR8][MR8_ARFM_LOW+:2] = '0;
+    shadow_set.mrs[MR8][MR8_WDQS2CK] = 1'b0;
+    shadow_set.ecc = ecc_enable;
+  end
+
   // MR values to write
   logic [1:0] level_for_op;
   logic wdqs2ck_for_op;
@@ -122,7 +149,7 @@ module chw_recfg_lane
   // MR8 carries the ARFM level and WDQS2CK, which only this unit changes, so
   // the shadow's copy of those bits is ignored.
   always_comb begin
-    mr_target = mr_shadow;
+    mr_target = current_set_q.mrs;
     mr_target[MR8][MR8_ARFM_LOW+:2] = level_for_op;
     mr_target[MR8][MR8_WDQS2CK] = wdqs2ck_for_op;
   end
@@ -153,7 +180,8 @@ module chw_recfg_lane
   assign commit_mrs = (state_q == LANE_RESET) ? mr_shadow : active_mr_q;
 
   always_comb begin
-    commit_timing = shadow_timing;
+    commit_timing = (state_q == LANE_RESET) ? shadow_set.timing : current_set_q.timing;
+    commit_timing.power_up = (state_q == LANE_RESET) ? shadow_timing.power_up : timing_q.power_up;
     commit_timing.wl = CK_TIMER_BITS'(commit_mrs[1][4:0]);
     commit_timing.rl = commit_mrs[2];
     commit_timing.ap_wr = commit_mrs[3];
@@ -165,7 +193,7 @@ module chw_recfg_lane
     commit_dp.rd_dpar = commit_mrs[0][4];
     commit_dp.wr_dpar = commit_mrs[0][5];
     commit_dp.ca_parity = commit_mrs[0][6];
-    commit_dp.ecc = ecc_enable;
+    commit_dp.ecc = (state_q == LANE_RESET) ? ecc_enable : current_set_q.ecc;
   end
 
   // Step conditions
@@ -388,8 +416,10 @@ module chw_recfg_lane
   logic [CK_TIMER_BITS-1:0] reopen_load;
   logic act_spacing_raised;
 
-  assign act_spacing_raised = (shadow_timing.rc > timing_q.rc) || (shadow_timing.faw > timing_q.faw);
-  assign reopen_load = (shadow_timing.rc > shadow_timing.faw) ? shadow_timing.rc : shadow_timing.faw;
+  assign act_spacing_raised = (current_set_q.timing.rc > timing_q.rc) ||
+      (current_set_q.timing.faw > timing_q.faw);
+  assign reopen_load = (current_set_q.timing.rc > current_set_q.timing.faw) ?
+      current_set_q.timing.rc : current_set_q.timing.faw;
 
   // Registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -487,13 +517,33 @@ module chw_recfg_lane
 
       // Requests and opening
       if (update_req) update_pending_q <= 1'b1;
-      else if (state_q == LANE_BLOCK && state_next == LANE_HOLD && op_next == OP_UPDATE) begin
-        update_pending_q <= 1'b0;
-      end
+      else if (update_start) update_pending_q <= 1'b0;
       // The ports open with the fill request, because each port takes its
       // fill decision in its first open cycle
       if (state_q != LANE_FILL && state_next == LANE_FILL) ports_open_q <= 1'b1;
       if (state_q == LANE_FILL && state_next == LANE_NORMAL) open_q <= 1'b1;
+    end
+  end
+
+  // Request copies
+  assign update_start = (state_q == LANE_BLOCK) && (state_next == LANE_HOLD) &&
+      (op_next == OP_UPDATE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_set_q <= '0;
+    end else if (update_req) begin
+      pending_set_q <= shadow_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_set_q <= '0;
+    end else if (state_q == LANE_RESET && init_req) begin
+      current_set_q <= shadow_set;
+    end else if (update_start) begin
+      current_set_q <= pending_set_q;
     end
   end
 

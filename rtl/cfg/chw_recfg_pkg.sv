@@ -14,6 +14,13 @@ package chw_recfg_pkg;
   // pick already in flight when quiesce rose is seen in the idle status
   localparam int QUIESCE_SETTLE_CYCLES = 2;
 
+  // Shadows an initialization or update request takes
+  typedef struct packed {
+    chw_pkg::timing_t timing;
+    logic [NUM_MRS-1:0][7:0] mrs;
+    logic ecc;
+  } request_set_t;
+
   typedef enum logic [3:0] {
     LANE_RESET,
     LANE_POWER_UP,
