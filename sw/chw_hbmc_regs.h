@@ -324,6 +324,7 @@
 /* DETAIL of the illegal configuration class */
 #define CHW_HBMC_ILLEGAL_ARFM_LEVEL 1u
 #define CHW_HBMC_ILLEGAL_MAP 2u
+#define CHW_HBMC_ILLEGAL_LATENCY 3u
 
 /* MR0..MR15 shadows of channel ch */
 #define CHW_HBMC_MR(ch, n) (0x0400u + 0x40u * (uint32_t)(ch) + 4u * (uint32_t)(n))

@@ -75,6 +75,9 @@ module chw_csr
   localparam int CHANNEL_BITS = 2;
   localparam int PORT_BITS = 3;
   localparam int MAP_PORT_BITS = $clog2(NUM_PORTS);
+  localparam int LATENCY_SLOT = 2;
+  localparam int EVENT_SOURCES = (NUM_PORTS > LATENCY_SLOT + NUM_CHANNELS) ? NUM_PORTS :
+      LATENCY_SLOT + NUM_CHANNELS;
   localparam int WORD_OFFSET_BITS = 9;  // PADDR[10:2]
   localparam logic [APB_DATA_BITS-1:0] BUILD_VALUE = {
     16'd0, 8'(QUEUE_DEPTH), 4'(SID_BITS), 4'(NUM_CHANNELS)
@@ -90,6 +93,7 @@ module chw_csr
   sched_cfg_t sched_q;
   refresh_cfg_t refresh_q;
   logic [MR_COUNT-1:0][7:0] mr_q[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] latency_legal;
 
   // ---------------------------------------------------------------------------
   // APB transfer
@@ -274,7 +278,7 @@ module chw_csr
     end else if (global_write) begin
       case (write_index_q)
         WORD_CTRL: begin
-          if (write_ones[0]) init_req_q <= 1'b1;
+          if (write_ones[0] && (latency_legal == '1)) init_req_q <= 1'b1;
           fill_enable_q <= write_word[1];
           ecc_enable_q  <= write_word[4];
         end
@@ -381,6 +385,15 @@ module chw_csr
     end
   end
 
+  // Latency range of each channel's MR shadows, which an INIT_REQ or UPDATE
+  // write checks as they stand in its access cycle
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      latency_legal[channel] = (mr_q[channel][2] >= 8'(RL_MIN)) &&
+          (mr_q[channel][2] <= 8'(RL_MAX)) && (mr_q[channel][1][4:0] >= 5'(WL_MIN));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Requests to reconfiguration
 
@@ -392,6 +405,8 @@ module chw_csr
   logic dev_arfm_next;
   logic arfm_level_legal;
   logic [NUM_CHANNELS-1:0] update_req_q;
+  logic [NUM_CHANNELS-1:0] latency_refused;
+  logic [NUM_CHANNELS-1:0] latency_refused_q;
   logic arfm_req_q;
   logic arfm_illegal_q;
   logic [1:0] arfm_level_out_q;
@@ -409,14 +424,24 @@ module chw_csr
   // to reconfiguration, and the level passed on is 0 while it is illegal.
   assign arfm_level_legal = refresh_q.dev_arfm || (arfm_level_next == 2'b00);
 
+  // An update is refused per channel. A refused INIT_REQ is logged once, for
+  // the lowest channel out of range.
+  always_comb begin
+    latency_refused = '0;
+    if (update_write) latency_refused = write_ones[NUM_CHANNELS-1:0] & ~latency_legal;
+    if (init_write) latency_refused = ~latency_legal & (latency_legal + 1'b1);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_req_q <= '0;
+      latency_refused_q <= '0;
       arfm_req_q <= 1'b0;
       arfm_illegal_q <= 1'b0;
       arfm_level_out_q <= '0;
     end else begin
-      update_req_q <= update_write ? write_ones[NUM_CHANNELS-1:0] : '0;
+      update_req_q <= update_write ? write_ones[NUM_CHANNELS-1:0] & latency_legal : '0;
+      latency_refused_q <= latency_refused;
       arfm_req_q <= arfm_request && arfm_level_legal;
       arfm_illegal_q <= (arfm_request || init_write) && !arfm_level_legal;
       arfm_level_out_q <= dev_arfm_next ? arfm_level_next : '0;
@@ -515,9 +540,9 @@ module chw_csr
   // ---------------------------------------------------------------------------
   // Error logs
 
-  logic [EVENT_CLASSES-1:0][NUM_PORTS-1:0] event_valid;
-  logic [EVENT_CLASSES-1:0][NUM_PORTS-1:0][SOURCE_BITS-1:0] event_source;
-  logic [EVENT_CLASSES-1:0][NUM_PORTS-1:0][DETAIL_BITS-1:0] event_detail;
+  logic [EVENT_CLASSES-1:0][EVENT_SOURCES-1:0] event_valid;
+  logic [EVENT_CLASSES-1:0][EVENT_SOURCES-1:0][SOURCE_BITS-1:0] event_source;
+  logic [EVENT_CLASSES-1:0][EVENT_SOURCES-1:0][DETAIL_BITS-1:0] event_detail;
   logic [EVENT_CLASSES-1:0][COUNT_BITS-1:0] log_count;
   logic [EVENT_CLASSES-1:0][SOURCE_BITS-1:0] log_source;
   logic [EVENT_CLASSES-1:0][DETAIL_BITS-1:0] log_detail;
@@ -528,7 +553,7 @@ module chw_csr
     event_valid  = '0;
     event_detail = '0;
     for (int event_class = 0; event_class < EVENT_CLASSES; event_class++) begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int source = 0; source < EVENT_SOURCES; source++) begin
         event_source[event_class][source] = SOURCE_BITS'(source);
       end
     end
@@ -580,6 +605,11 @@ module chw_csr
     event_source[EVT_ILLEGAL_CFG][1] = '0;
     event_source[EVT_ILLEGAL_CFG][1][MAP_PORT_BITS-1:0] = map_illegal_port;
     event_detail[EVT_ILLEGAL_CFG][1] = ILLEGAL_MAP;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      event_valid[EVT_ILLEGAL_CFG][LATENCY_SLOT+channel]  = latency_refused_q[channel];
+      event_source[EVT_ILLEGAL_CFG][LATENCY_SLOT+channel] = SOURCE_BITS'(channel);
+      event_detail[EVT_ILLEGAL_CFG][LATENCY_SLOT+channel] = ILLEGAL_LATENCY;
+    end
   end
 
   always_comb begin
@@ -592,7 +622,7 @@ module chw_csr
 
   for (genvar event_class = 0; event_class < EVENT_CLASSES; event_class++) begin : g_log
     chw_csr_errlog #(
-        .SOURCES(NUM_PORTS)
+        .SOURCES(EVENT_SOURCES)
     ) u_errlog (
         .clk         (clk),
         .rst_n       (rst_n),

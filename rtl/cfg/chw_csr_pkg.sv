@@ -31,6 +31,7 @@ package chw_csr_pkg;
 
   localparam logic [DETAIL_BITS-1:0] ILLEGAL_ARFM_LEVEL = DETAIL_BITS'(1);
   localparam logic [DETAIL_BITS-1:0] ILLEGAL_MAP = DETAIL_BITS'(2);
+  localparam logic [DETAIL_BITS-1:0] ILLEGAL_LATENCY = DETAIL_BITS'(3);
 
   // Global block word offsets (byte offset / 4)
   localparam logic [WORD_BITS-1:0] WORD_ID = 8'h00;

@@ -58,6 +58,11 @@ package chw_pkg;
   localparam int REFI_BITS = 14;
   localparam int POWER_UP_BITS = 20;
 
+  // Latencies the data paths follow, RL in MR2 OP[7:0] and WL in MR1 OP[4:0]
+  localparam int RL_MIN = 4;
+  localparam int RL_MAX = 63;
+  localparam int WL_MIN = 4;
+
   typedef logic [BANK_BITS-1:0] bank_t;  // {SID, BA}
   typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [COL_BITS-1:0] col_t;
