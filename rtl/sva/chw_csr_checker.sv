@@ -28,6 +28,7 @@ module chw_csr_checker
     input logic          [EVENT_CLASSES-1:0] irq_status_clear_bits,
     input logic                              init_req,
     input logic          [ NUM_CHANNELS-1:0] update_req,
+    input logic          [ NUM_CHANNELS-1:0] latency_legal,
     input logic                              arfm_req,
     input logic          [              1:0] arfm_level,
     input logic                              dev_arfm,
@@ -195,6 +196,18 @@ module chw_csr_checker
     else $error("chw_csr: write codes of port %0d not loaded", port);
   end
 
+  // Requests with RL or WL outside the data paths' range are refused
+  a_init_req_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(init_req) |-> $past(latency_legal == '1))
+  else $error("chw_csr: INIT_REQ taken with an MR1 or MR2 shadow out of range");
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_latency
+    a_update_req_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update_req[channel] |-> $past(latency_legal[channel]))
+    else $error("chw_csr: update of channel %0d taken with MR1 or MR2 out of range", channel);
+  end
+
   a_arfm_req_legal :
   assert property (@(posedge clk) disable iff (!rst_n) arfm_req |-> dev_arfm || (arfm_level == 2'b00))
   else $error("chw_csr: ARFM request for a level the device does not have");
@@ -226,6 +239,7 @@ bind chw_csr chw_csr_checker #(
     .irq_status_clear_bits(irq_status_clear ? write_ones : '0),
     .init_req             (csr_init_req),
     .update_req           (csr_update_req),
+    .latency_legal        (latency_legal),
     .arfm_req             (csr_arfm_req),
     .arfm_level           (csr_arfm_level),
     .dev_arfm             (refresh_q.dev_arfm),

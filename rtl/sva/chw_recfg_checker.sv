@@ -3,27 +3,36 @@ module chw_recfg_checker
   import chw_pkg::*;
   import chw_recfg_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input lane_state_e state_q,
-    input lane_op_e    op_q,
-    input logic        start_commit,
-    input logic        dp_idle,
-    input logic        txq_quiesce,
-    input logic        txq_idle,
-    input logic        refresh_idle,
-    input logic        refresh_drain,
-    input logic        train_active,
-    input chan_mode_e  mode,
-    input row_cand_t   row_cand     [2],
-    input logic        row_grant    [2],
-    input col_cand_t   mrs_cand,
-    input logic        mrs_grant,
-    input logic        mod_done,
-    input logic        fill_enable,
-    input logic        fill_req     [2],
-    input logic        axi_open     [2],
-    input logic        dram_reset_n
+    input logic         clk,
+    input logic         rst_n,
+    input lane_state_e  state_q,
+    input lane_op_e     op_q,
+    input logic         start_commit,
+    input logic         dp_idle,
+    input logic         txq_quiesce,
+    input logic         txq_idle,
+    input logic         refresh_idle,
+    input logic         refresh_drain,
+    input logic         train_active,
+    input chan_mode_e   mode,
+    input row_cand_t    row_cand     [2],
+    input logic         row_grant    [2],
+    input col_cand_t    mrs_cand,
+    input logic         mrs_grant,
+    input logic         mod_done,
+    input logic         fill_enable,
+    input logic         fill_req     [2],
+    input logic         axi_open     [2],
+    input logic         dram_reset_n,
+    input logic         init_req,
+    input logic         update_req,
+    input logic         update_start,
+    input logic         update_busy,
+    input request_set_t shadow_set,
+    input request_set_t pending_set_q,
+    input request_set_t current_set_q,
+    input timing_t      timing,
+    input dp_cfg_t      dp
 );
 
   logic [1:0] open_past_q;
@@ -104,6 +113,67 @@ module chw_recfg_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       txq_quiesce && mode == MODE_NORMAL |-> state_q == LANE_QUIESCE);
 
+  // Request copies, checked against registered values of the cycle before
+  request_set_t shadow_set_past_q;
+  request_set_t current_set_past_q;
+  logic copy_load_past_q;
+
+  always_ff @(posedge clk) begin
+    shadow_set_past_q  <= shadow_set;
+    current_set_past_q <= current_set_q;
+    copy_load_past_q   <= update_start || (state_q == LANE_RESET && init_req);
+  end
+
+  a_pending_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) update_req |=> pending_set_q == shadow_set_past_q)
+  else $error("pending set differs from the shadows of its request");
+
+  a_init_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == LANE_RESET && init_req |=> current_set_q == shadow_set_past_q)
+  else $error("current set differs from the shadows of INIT_REQ");
+
+  a_current_copy_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      current_set_q != current_set_past_q |-> copy_load_past_q)
+  else $error("current set changed outside an initialization or update start");
+
+  a_busy_from_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(update_busy) |-> $past(update_req))
+  else $error("UPDATE_BUSY rose without an update request");
+
+  // The MR file supplies RL, WL and the auto-precharge values, and T_POWER_UP
+  // is kept from initialization, so only the other fields are compared
+  timing_t timing_from_set;
+
+  always_comb begin
+    timing_from_set = timing;
+    timing_from_set.rl = '0;
+    timing_from_set.wl = '0;
+    timing_from_set.ap_rtp = '0;
+    timing_from_set.ap_wr = '0;
+    timing_from_set.ap_ras = '0;
+    timing_from_set.power_up = '0;
+  end
+
+  a_commit_from_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_commit |=> timing_from_set == current_set_past_q.timing &&
+      dp.ecc == current_set_past_q.ecc)
+  else $error("committed set differs from the current set");
+
+  // Latencies outside the data paths' range never reach the device
+  a_mrs_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrs_cand.valid && mrs_cand.req.mr_addr == 5'd2 |->
+      mrs_cand.req.mr_op >= 8'(RL_MIN) && mrs_cand.req.mr_op <= 8'(RL_MAX))
+  else $error("MR2 with RL %0d outside %0d to %0d", mrs_cand.req.mr_op, RL_MIN, RL_MAX);
+
+  a_mrs_write_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrs_cand.valid && mrs_cand.req.mr_addr == 5'd1 |-> mrs_cand.req.mr_op[4:0] >= 5'(WL_MIN))
+  else $error("MR1 with WL %0d below %0d", mrs_cand.req.mr_op[4:0], WL_MIN);
+
   // Training exclusion: an update or ARFM change quiesces only with training idle
   a_quiesce_without_training :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,5 +206,14 @@ bind chw_recfg_lane chw_recfg_checker u_chw_recfg_checker (
     .fill_enable  (fill_enable),
     .fill_req     (fill_req),
     .axi_open     (axi_open),
-    .dram_reset_n (dram_reset_n)
+    .dram_reset_n (dram_reset_n),
+    .init_req     (init_req),
+    .update_req   (update_req),
+    .update_start (update_start),
+    .update_busy  (update_busy),
+    .shadow_set   (shadow_set),
+    .pending_set_q(pending_set_q),
+    .current_set_q(current_set_q),
+    .timing       (timing),
+    .dp           (dp)
 );
