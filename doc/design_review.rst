@@ -915,11 +915,12 @@ register block and reconfiguration, training, the read and write data paths
 with their queues, and the two top modules. We looked for hangs, data faults,
 races between units, reset values, counters that can wrap and long
 combinational paths, and did not repeat the cases of rows Y1 to Y8 or earlier.
-The RTL was not changed, because the release layout and its equivalence proofs
-were made on it, so every fix below is a proposal. A case that software can
-drive through the ports within the device's rules has a top-level test of the
-small build, which fails on this RTL and is marked xfail. The rows say why the
-others have none.
+The RTL was not changed at the time, because the release layout and its
+equivalence proofs were made on it, so the fixes were written as proposals. A
+case that software can drive through the ports within the device's rules has a
+top-level test of the small build, which failed on that RTL and was marked
+xfail. The rows say why the others have none. Rows Z1, Z2 and Z4 were fixed in
+the RTL later, and their Fix column says how.
 
 Every counter in these units saturates or is bounded by its use (idle time,
 minimum stay, tXP and tXS, tRAASRF, a window's elapsed time, DERR samples, the
@@ -943,13 +944,13 @@ chain of 12 UI selects ahead of an 8-bit count.
    * - Z1
      - ``chw_recfg_arfm`` line 51. The active ARFM level follows the LEVEL register in every cycle from INIT_REQ until INIT_DONE, while each lane writes MR8 from it early in its MRS sequence. Small build, device RFM and ARFM bits set, level 0 lax (IMT 32, MMT 96) and levels 1 to 3 strict (IMT 4, MMT 12). Software writes LEVEL 3, sets INIT_REQ with the fill on, and writes LEVEL 0 without REQ after MR8 has gone out with level 3 and before INIT_DONE. The device stays on level 3 and the controller runs on the level-0 thresholds. 64 reads that alternate two rows of bank 5 then get no RFM, RAA of bank 5 reaches 28, and the channel model reports 140 ACT at or above RAAMMT. With the LEVEL write left out the same run sends 64 RFM on PC0 and passes. The window is about 25 cycles without the fill or training at initialization, and the whole fill or training with them. A write of DEV_ARFM in the window does the same.
      - medium
-     - Open. Proposed: take the level once, in the cycle INIT_REQ is first seen, and treat a later LEVEL write like one after initialization.
-     - ``top_review2_init_level_small`` (xfail)
+     - Fixed. ``chw_recfg`` passes INIT_REQ to the ARFM coordinator for its first cycle only, so the level used by initialization is taken in the cycle INIT_REQ is accepted. A later LEVEL or DEV_ARFM write changes no channel and takes effect only through an ARFM request, as after initialization. The register document says so.
+     - ``top_review2_init_level_small``, ``recfg_init``, ``top_arfm_retarget_small``, ``top_raa_rfm_*_small``
    * - Z2
      - ``chw_recfg_lane`` lines 155 to 169, 391 to 392 and 454 to 458. A commit takes the shadow timing set and ECC_EN as they stand at the commit, and the reopen wait compares the shadow at the end of the PREab step, so any shadow write between the UPDATE request and the commit joins the running update. The register document says that the request copies the set. Small build, an UPDATE of channel 0 that rewrites MR15, then T_RCDRD = 10 written while UPDATE_BUSY is set, as software does when it prepares the next set. The commit takes 10 against the device's 20, and the channel model reports five RD 1 to 9 CK early (the first at T993, earliest legal T1002). In the large build a set prepared for another channel leaks into the running update the same way.
      - medium
-     - Open. Proposed: copy the set and ECC_EN into the lane when it leaves LANE_BLOCK for an update, and compare the reopen wait against that copy. The other way out is a rule in the register document that the shadow set and ECC_EN are written only while every UPDATE_BUSY bit is low, and the test then goes.
-     - ``top_review2_shadow_race_small`` (xfail)
+     - Fixed. Each lane keeps a pending set, loaded from the shadow timing set, ECC_EN and its MR shadows in the cycle an UPDATE request reaches it, and a current set, loaded from the pending set when the update leaves LANE_BLOCK and from the shadows at INIT_REQ. The MR targets, the reopen wait and the commit read only the current set, so a request made while an update runs keeps its own copy for the next update. RL, WL, the auto-precharge values, T_POWER_UP and the MR8 bits of the lane are not copied. The register and specification documents give the rule.
+     - ``top_review2_shadow_race_small``, ``recfg_update``, ``top_train_update_race_small``, ``top_pwr_sr_update_small``; ``a_pending_copy``, ``a_init_copy``, ``a_current_copy_held``, ``a_commit_from_copy`` in the lane checker
    * - Z3
      - ``chw_wdp`` line 218 with ECC_EN. Lines written with host ECC off carry zero check symbols. An update that turns ECC_EN on makes every later read of such a line decode a word that is not a codeword. About 13% of them (34 x 255 of the 65,535 nonzero syndromes) look like a single failed pin, so they are returned OKAY with one symbol changed, and the rest are returned poisoned. Only lines whose data encode to zero check symbols, such as the zero line of the fill, read back right.
      - low
@@ -958,8 +959,8 @@ chain of 12 UI selects ahead of an 8-bit count.
    * - Z4
      - ``chw_rdp`` lines 45 and 180 to 194, ``chw_wdp`` lines 34 and 182 to 193. The read enables follow RL only from 2 to 65 (64 and 65 only for some column slots), and the write lanes follow WL only from 3 to 33. MR2 and MR1 take any value and a commit takes it unchecked. With RL 0, 1 or above 65 no read enable rises, the tag queue never pops and ``rdp_busy`` stays high, so the read never answers and the next update waits in LANE_MOD for ever. With WL below 3 write data never reaches the pins. Only the data-path checkers' assertions catch it, in simulation.
      - low
-     - Open. Proposed: give the range (RL 4 to 63, WL 4 to 31) in the register document and refuse an update or initialization whose MR1 or MR2 is outside it, logged in class 9 like an illegal map.
-     - ``a_read_latency_range`` and ``a_write_latency_range`` in the data-path checkers, in simulation only. No test, because the values are outside the device's range
+     - Fixed. The register document gives the range (RL 4 to 63 in MR2, WL 4 to 31 in MR1). A write that sets INIT_REQ while a channel's MR1 or MR2 shadow is outside it is dropped, and a write of UPDATE starts no channel whose shadows are outside it. Both are logged in class 9 with detail 3 and the channel as source. The shadows are compared as they stand in the cycle of the write.
+     - ``a_init_req_latency`` and ``a_update_req_latency`` in the register checker, ``a_mrs_read_latency``, ``a_mrs_write_latency`` and ``a_busy_from_request`` in the lane checker, and ``a_read_latency_range`` and ``a_write_latency_range`` in the data-path checkers. A probe run on the small build, not kept, saw both refusals and their events. The top-level tests are written separately from the register document
    * - Z5
      - ``chw_rd_capture`` lines 86 to 109. Bursts are framed by counting valid CK lanes in pairs, and nothing ties a burst start to the read enable that asked for it. One valid lane dropped or added by the PHY shifts the pairing for good, and with ECC on about 13% of the misframed bursts then pass as correctable and are returned OKAY. A whole burst dropped or added shifts the tags instead, so every later burst decodes cleanly and goes to the ROB row, fill or training read of its neighbour, and the last tag is never popped, which holds ``rdp_busy`` high and stops the next update.
      - low (it needs a PHY fault)

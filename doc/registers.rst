@@ -71,7 +71,7 @@ Identification and control
      - ECC_EN [4]
      - RW
      - 1
-     - host ECC on the ECC pins, taken at initialization and at each update
+     - host ECC on the ECC pins, copied by INIT_REQ and by each UPDATE request
    * - 0x014
      - STATUS
      - INIT_DONE [0], FILL_DONE [1], ARFM_BUSY [2], UPDATE_BUSY [11:8]
@@ -83,7 +83,7 @@ Identification and control
      - REQ [3:0]
      - W1P
      - 0
-     - commit the shadow timing set and the channel's MR shadows to channel n
+     - copy the shadow timing set, ECC_EN and the channel's MR shadows for channel n and commit them
    * - 0x01C
      - ARFM
      - LEVEL [1:0]
@@ -115,7 +115,11 @@ Identification and control
      - 0
      - one bit per port whose address map is not a permutation
 
-The UPDATE and ARFM requests are passed to reconfiguration as single-cycle pulses. A write to ARFM with REQ set uses the LEVEL value of the same write. An ARFM request written while ARFM_BUSY is set is kept with its level and starts a new change as soon as the running one has committed, so every change writes one level on all channels. A later request replaces the level of one still kept, and ARFM_BUSY stays set until the kept change has committed. After initialization a write of LEVEL without REQ changes no channel.
+The UPDATE and ARFM requests are passed to reconfiguration as single-cycle pulses. A write to ARFM with REQ set uses the LEVEL value of the same write. An ARFM request written while ARFM_BUSY is set is kept with its level and starts a new change as soon as the running one has committed, so every change writes one level on all channels. A later request replaces the level of one still kept, and ARFM_BUSY stays set until the kept change has committed.
+
+Initialization and updates work from copies of the shadows. INIT_REQ copies the shadow timing set with T_POWER_UP, ECC_EN, every channel's MR shadows and the ARFM level that LEVEL and DEV_ARFM give, in the cycle after the write that sets it. An UPDATE request copies the shadow timing set, ECC_EN and the MR shadows of each channel it starts, in the cycle after its write, and that channel's MRS commands, commit and reopen wait use the copy. Shadow writes made after a request therefore wait for the next request. For example, an update of channel 0 requested with T_RCDRD at 20 commits 20 even if T_RCDRD is written to 10 while UPDATE_BUSY is still set. A request for a channel whose UPDATE_BUSY bit is set keeps its own copy and runs as a second update after the first has committed. If the first has not yet started to quiesce the channel, the two are merged and only the later copy is used. UPDATE_BUSY stays set until the last kept request has committed.
+
+A write of LEVEL without REQ changes no channel, and neither does a write of DEV_ARFM. This also holds while initialization runs, because initialization took its level with INIT_REQ, so a new level reaches the channels only through an ARFM request, which waits until INIT_DONE.
 
 Scheduler and refresh
 ---------------------
@@ -412,7 +416,7 @@ At a commit, RL, WL and the three auto-precharge values are taken from MR2, MR1,
 Mode-register shadows
 ---------------------
 
-Channel ch has MR0 to MR15 at 0x400 + 0x40 ch + 4n, each RW in bits [7:0]. They reset to MR1 = 8, MR2 = 16, MR3 = 23, MR4 = 48, MR6 = 8 and zero elsewhere. Initialization writes all of them. An UPDATE request writes, with MRS, only the shadows of its channel that differ from the values last written, so an update that changes no MR issues no MRS and only commits the timing set. The ARFM level (OP[5:4]) and WDQS2CK (OP3) bits of MR8 are set by reconfiguration and training, so the shadow's copy of them is ignored. WDQS2CK is MR8 OP3 as the HBM3 operations chapter gives it in the section on WDQS-to-CK alignment training.
+Channel ch has MR0 to MR15 at 0x400 + 0x40 ch + 4n, each RW in bits [7:0]. They reset to MR1 = 8, MR2 = 16, MR3 = 23, MR4 = 48, MR6 = 8 and zero elsewhere. Initialization writes all of them. An update writes, with MRS, only the copied values of its channel that differ from the values last written, so an update that changes no MR issues no MRS and only commits the timing set. RL in MR2 and WL in MR1 must lie in the range given under `Illegal configuration`_. The ARFM level (OP[5:4]) and WDQS2CK (OP3) bits of MR8 are set by reconfiguration and training, so the shadow's copy of them is ignored. WDQS2CK is MR8 OP3 as the HBM3 operations chapter gives it in the section on WDQS-to-CK alignment training.
 
 Address map, per port
 ---------------------
@@ -495,7 +499,7 @@ class  name               LAST source [30:28]  LAST detail [27:0]
 6      AERR               channel              AERR per CK [2:0]
 7      DERR               port                 DERR per CK [2:0]
 8      TRAIN_FAIL         channel              GROUPS [13:8], KIND [2:1], PC [0]
-9      ILLEGAL_CFG        port or 0            1 ARFM level, 2 address map
+9      ILLEGAL_CFG        0, port or channel   1 ARFM level, 2 address map, 3 latency
 10     DECERR             port                 0
 11     REFRESH_ALARM      channel              PC [1:0]
 =====  =================  ===================  ==========================================
@@ -507,4 +511,11 @@ A training failure is reported per PC. KIND is 1 for a WDQS-to-CK alignment, 2 f
 Illegal configuration
 ---------------------
 
-Two settings are refused and logged in class 9. A device whose DEV_ARFM bit is 0 knows only ARFM level 0 (HBM3 operations chapter, Table 37). While DEV_ARFM is 0 the level passed to reconfiguration is 0, whatever LEVEL holds. An ARFM request for another level is then dropped and logged, and so is an INIT_REQ write while LEVEL holds another level. The address map of a port is checked when software sets INIT_REQ or sets a bit of UPDATE. A map is illegal when two DRAM line-address bits select the same line-address bit, or a select is at or above the build's line-address width. The check takes up to 12 cycles, reports each illegal port once per request, and does not stop the request. MAP_STATUS shows the result of the check at any time, so software can read it before starting initialization.
+Three settings are refused or reported in class 9. A device whose DEV_ARFM bit is 0 knows only ARFM level 0 (HBM3 operations chapter, Table 37). While DEV_ARFM is 0 the level passed to reconfiguration is 0, whatever LEVEL holds. An ARFM request for another level is then dropped and logged, and so is an INIT_REQ write while LEVEL holds another level. The address map of a port is checked when software sets INIT_REQ or sets a bit of UPDATE. A map is illegal when two DRAM line-address bits select the same line-address bit, or a select is at or above the build's line-address width. The check takes up to 12 cycles, reports each illegal port once per request, and does not stop the request. MAP_STATUS shows the result of the check at any time, so software can read it before starting initialization.
+
+The data paths follow a read latency (MR2 OP[7:0]) of 4 to 63 and a write latency (MR1 OP[4:0]) of 4 to 31. The MR1 and MR2 shadows are checked as they stand in the access cycle of each write that sets INIT_REQ or a bit of UPDATE.
+
+* A write that sets INIT_REQ while the MR1 or MR2 shadow of any channel is out of range is dropped. INIT_REQ stays 0, initialization does not start and INIT_DONE stays low. One event is logged with detail 3 and the lowest such channel as source.
+* A write of UPDATE does not start the update of a chosen channel whose MR1 or MR2 shadow is out of range, and that channel's UPDATE_BUSY bit stays low. The other channels of the same write start as usual. Each refused channel is logged with detail 3 and the channel as source, so a write that refuses channels 1 and 3 adds 2 to the count and leaves source 1 in LAST.
+
+The ARFM level and address map checks of the same write are made as usual. Events of the three checks that meet in one cycle are all counted, and LAST then keeps the ARFM level first, then the address map, then the latency of the lowest channel. For example, a write of 0x41 to MR2 of channel 0 (RL 65) followed by a write that sets INIT_REQ reads 1 in ERR_COUNT9 and 0x00000003 in ERR_LAST9.

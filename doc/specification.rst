@@ -1171,11 +1171,23 @@ so MR8 is never written from two places. An update holds new refresh starts,
 lets a running tRFC end while traffic continues, and then quiesces the channel:
 the queue stops picking, the window drains, PREab goes out as soon as the bank
 timers allow, and the MRS commands follow, spaced by tMRD, after tRP and
-tRDMRS. After tMOD, with no read or write data in flight, the shadow timing set,
+tRDMRS. After tMOD, with no read or write data in flight, the timing set,
 RL, WL and the data-path options are committed for the whole channel in one
 cycle and traffic resumes. Queued requests stay queued. APAR is generated on
 every half-slot, so parity is valid through the tMOD window of a parity-enable
 MRS.
+
+Each lane works from copies of the shadows, so a register write never joins
+a sequence that has started. The UPDATE request loads the lane's pending set
+(the timing set without RL, WL, the auto-precharge values and T_POWER_UP,
+ECC_EN and the channel's MR shadows without the MR8 bits that the lane owns).
+The update copies it into the current set when it leaves LANE_BLOCK, and the
+MR targets, the reopen wait and the commit read only the current set. INIT_REQ
+loads the current set directly, and the ARFM level of initialization is taken
+in the same cycle. A request that arrives while an update runs waits in the
+pending set, and a later request replaces it, as for the ARFM level below.
+The two sets hold 688 flops per lane once synthesis has dropped the fields
+that are loaded with zero.
 
 The bank timers keep the values written by commands granted before the
 commit. An update that raises tRC or tFAW therefore commits no earlier than

@@ -272,10 +272,6 @@ a test, a probe, or a review of the design or of its tests.
 - The controller has no tPPD timer. The HBM3 operations chapter lets two
   precharges go in one CK subject to tPPD and gives no value, so a device
   whose tPPD is longer than half a CK is not supported.
-- While initialization runs, the ARFM level follows the LEVEL field every
-  cycle until every channel is open, so a LEVEL write without REQ after the
-  initialization's MR8 would leave MR8 and the RAA thresholds apart until
-  the next ARFM change. This was found by reading the RTL and is not tested.
 - After a training read the DBI check of the first UI of the next host read
   is skipped, because the read DBI mirror is unknown there, so a real DBI
   fault on that one UI is not logged.
