@@ -588,6 +588,115 @@ module tb_recfg
     check(recfg_timing[ch].rl == 8'd17, "update committed");
   endtask
 
+  // Each update request takes the shadows of its own cycle. A request made
+  // while the channel's update runs is kept for a second update, and one made
+  // while the update still waits replaces the waiting copy.
+  task automatic scenario_update_copy();
+    int ch = NUM_CHANNELS > 1 ? 1 : 0;
+    int first;
+    int addrs[$];
+    int ops[$];
+    timing_t shadow_first;
+    timing_t shadow_second;
+    logic [15:0][7:0] mrs_first;
+    logic [15:0][7:0] mrs_second;
+    timing_t commits[$];
+    dp_cfg_t dps[$];
+    timing_t last_timing;
+    init_channels();
+    traffic[ch] = 1;
+    run(50);
+
+    // Running update: the second request comes after the first MRS
+    first = mrs_log[ch].size();
+    last_timing = recfg_timing[ch];
+    csr_mr_shadow[ch][2] = 8'd18;
+    csr_shadow_timing.rrd = 8'd4;
+    csr_ecc_enable = 1'b1;
+    shadow_first = csr_shadow_timing;
+    mrs_first = csr_mr_shadow[ch];
+    csr_update_req[ch] = 1'b1;
+    step();
+    csr_update_req[ch] = 1'b0;
+
+    // Written after the request, so left to the next one
+    csr_mr_shadow[ch][2] = 8'd17;
+    csr_shadow_timing.rrd = 8'd5;
+    csr_ecc_enable = 1'b0;
+    shadow_second = csr_shadow_timing;
+    mrs_second = csr_mr_shadow[ch];
+    while (mrs_log[ch].size() == first && cycle < 100000) begin
+      if (recfg_timing[ch] != last_timing) begin
+        commits.push_back(recfg_timing[ch]);
+        dps.push_back(recfg_dp[ch]);
+        last_timing = recfg_timing[ch];
+      end
+      step();
+    end
+    csr_update_req[ch] = 1'b1;
+    step();
+    csr_update_req[ch] = 1'b0;
+    csr_mr_shadow[ch][2] = 8'd20;
+    csr_shadow_timing.rrd = 8'd6;
+    csr_ecc_enable = 1'b1;
+    while (recfg_csr_update_busy[ch] && cycle < 100000) begin
+      if (recfg_timing[ch] != last_timing) begin
+        commits.push_back(recfg_timing[ch]);
+        dps.push_back(recfg_dp[ch]);
+        last_timing = recfg_timing[ch];
+      end
+      step();
+    end
+    // UPDATE_BUSY falls in the cycle the commit shows
+    if (recfg_timing[ch] != last_timing) begin
+      commits.push_back(recfg_timing[ch]);
+      dps.push_back(recfg_dp[ch]);
+    end
+    run(5);
+    check(mrs_log[ch].size() - first == 2, "one MRS for each request");
+    for (int i = 0; i < 2 && first + i < mrs_log[ch].size(); i++) begin
+      check(mrs_log[ch][first+i].addr == 2 && mrs_log[ch][first+i].op == (i == 0 ? 18 : 17),
+            $sformatf("MRS %0d is MR%0d=%0d", i, mrs_log[ch][first+i].addr,
+                      mrs_log[ch][first+i].op));
+    end
+    check(commits.size() == 2, $sformatf("two commits, saw %0d", commits.size()));
+    if (commits.size() == 2) begin
+      check(commits[0] == expected_timing(shadow_first, mrs_first), "first commit from its request");
+      check(dps[0].ecc == 1'b1, "first commit keeps ECC_EN of its request");
+      check(commits[1] == expected_timing(shadow_second, mrs_second),
+            "second commit from its request");
+      check(dps[1].ecc == 1'b0, "second commit takes ECC_EN of its request");
+    end
+
+    // Waiting update: training holds it, and a second request replaces it
+    csr_mr_shadow[ch][2] = 8'd16;
+    csr_shadow_timing.rrd = 8'd3;
+    first = mrs_log[ch].size();
+    train_recfg_active[ch] = 1'b1;
+    run(5);
+    csr_update_req[ch] = 1'b1;
+    step();
+    csr_update_req[ch] = 1'b0;
+    run(20);
+    csr_mr_shadow[ch][2] = 8'd19;
+    csr_shadow_timing.rrd = 8'd7;
+    shadow_second = csr_shadow_timing;
+    mrs_second = csr_mr_shadow[ch];
+    csr_update_req[ch] = 1'b1;
+    step();
+    csr_update_req[ch] = 1'b0;
+    run(20);
+    check(mrs_log[ch].size() == first, "no MRS while training holds the update");
+    train_recfg_active[ch] = 1'b0;
+    while (recfg_csr_update_busy[ch] && cycle < 100000) step();
+    run(5);
+    addrs = '{2};
+    ops   = '{8'd19};
+    check_mrs(ch, first, addrs, ops, "request while an update waits");
+    check(recfg_timing[ch] == expected_timing(shadow_second, mrs_second),
+          "waiting update takes the later request");
+  endtask
+
   task automatic scenario_reset_mid_mrs();
     int ch = 0;
     int first;
@@ -739,6 +848,7 @@ module tb_recfg
       "arfm_busy": scenario_arfm_busy();
       "train_race": scenario_train_race();
       "reset_mid_mrs": scenario_reset_mid_mrs();
+      "update_copy": scenario_update_copy();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
