@@ -950,7 +950,7 @@ chain of 12 UI selects ahead of an 8-bit count.
      - ``chw_recfg_lane`` lines 155 to 169, 391 to 392 and 454 to 458. A commit takes the shadow timing set and ECC_EN as they stand at the commit, and the reopen wait compares the shadow at the end of the PREab step, so any shadow write between the UPDATE request and the commit joins the running update. The register document says that the request copies the set. Small build, an UPDATE of channel 0 that rewrites MR15, then T_RCDRD = 10 written while UPDATE_BUSY is set, as software does when it prepares the next set. The commit takes 10 against the device's 20, and the channel model reports five RD 1 to 9 CK early (the first at T993, earliest legal T1002). In the large build a set prepared for another channel leaks into the running update the same way.
      - medium
      - Fixed. Each lane keeps a pending set, loaded from the shadow timing set, ECC_EN and its MR shadows in the cycle an UPDATE request reaches it, and a current set, loaded from the pending set when the update leaves LANE_BLOCK and from the shadows at INIT_REQ. The MR targets, the reopen wait and the commit read only the current set, so a request made while an update runs keeps its own copy for the next update. RL, WL, the auto-precharge values, T_POWER_UP and the MR8 bits of the lane are not copied. The register and specification documents give the rule.
-     - ``top_review2_shadow_race_small``, ``recfg_update``, ``top_train_update_race_small``, ``top_pwr_sr_update_small``; ``a_pending_copy``, ``a_init_copy``, ``a_current_copy_held``, ``a_commit_from_copy`` in the lane checker
+     - ``top_review2_shadow_race_small``, ``recfg_update_copy``, ``recfg_update``, ``top_train_update_race_small``, ``top_pwr_sr_update_small``; ``a_pending_copy``, ``a_init_copy``, ``a_current_copy_held``, ``a_commit_from_copy`` in the lane checker
    * - Z3
      - ``chw_wdp`` line 218 with ECC_EN. Lines written with host ECC off carry zero check symbols. An update that turns ECC_EN on makes every later read of such a line decode a word that is not a codeword. About 13% of them (34 x 255 of the 65,535 nonzero syndromes) look like a single failed pin, so they are returned OKAY with one symbol changed, and the rest are returned poisoned. Only lines whose data encode to zero check symbols, such as the zero line of the fill, read back right.
      - low
