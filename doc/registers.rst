@@ -117,7 +117,7 @@ Identification and control
 
 The UPDATE and ARFM requests are passed to reconfiguration as single-cycle pulses. A write to ARFM with REQ set uses the LEVEL value of the same write. An ARFM request written while ARFM_BUSY is set is kept with its level and starts a new change as soon as the running one has committed, so every change writes one level on all channels. A later request replaces the level of one still kept, and ARFM_BUSY stays set until the kept change has committed.
 
-Initialization and updates work from copies of the shadows. INIT_REQ copies the shadow timing set with T_POWER_UP, ECC_EN, every channel's MR shadows and the ARFM level that LEVEL and DEV_ARFM give, in the cycle after the write that sets it. An UPDATE request copies the shadow timing set, ECC_EN and the MR shadows of each channel it starts, in the cycle after its write, and that channel's MRS commands, commit and reopen wait use the copy. Shadow writes made after a request therefore wait for the next request. For example, an update of channel 0 requested with T_RCDRD at 20 commits 20 even if T_RCDRD is written to 10 while UPDATE_BUSY is still set. A request for a channel whose UPDATE_BUSY bit is set keeps its own copy and runs as a second update after the first has committed. If the first has not yet started to quiesce the channel, the two are merged and only the later copy is used. UPDATE_BUSY stays set until the last kept request has committed.
+Initialization and updates work from copies of the shadows. INIT_REQ copies the shadow timing set with T_POWER_UP, ECC_EN, every channel's MR shadows and the ARFM level that LEVEL and DEV_ARFM give, as they stand when the write that sets it completes. An UPDATE request copies the shadow timing set, ECC_EN and the MR shadows of each channel it starts, as they stand when its write completes, and that channel's MRS commands, commit and reopen wait use the copy. Shadow writes made after a request therefore wait for the next request. For example, an update of channel 0 requested with T_RCDRD at 20 commits 20 even if T_RCDRD is written to 10 while UPDATE_BUSY is still set. A request for a channel whose UPDATE_BUSY bit is set keeps its own copy and runs as a second update after the first has committed. If the first has not yet started to quiesce the channel, the two are merged and only the later copy is used. UPDATE_BUSY stays set until the last kept request has committed.
 
 A write of LEVEL without REQ changes no channel, and neither does a write of DEV_ARFM. This also holds while initialization runs, because initialization took its level with INIT_REQ, so a new level reaches the channels only through an ARFM request, which waits until INIT_DONE.
 
@@ -515,7 +515,7 @@ Three settings are refused or reported in class 9. A device whose DEV_ARFM bit i
 
 The data paths follow a read latency (MR2 OP[7:0]) of 4 to 63 and a write latency (MR1 OP[4:0]) of 4 to 31. The MR1 and MR2 shadows are checked as they stand in the access cycle of each write that sets INIT_REQ or a bit of UPDATE.
 
-* A write that sets INIT_REQ while the MR1 or MR2 shadow of any channel is out of range is dropped. INIT_REQ stays 0, initialization does not start and INIT_DONE stays low. One event is logged with detail 3 and the lowest such channel as source.
-* A write of UPDATE does not start the update of a chosen channel whose MR1 or MR2 shadow is out of range, and that channel's UPDATE_BUSY bit stays low. The other channels of the same write start as usual. Each refused channel is logged with detail 3 and the channel as source, so a write that refuses channels 1 and 3 adds 2 to the count and leaves source 1 in LAST.
+* A write that sets INIT_REQ while the MR1 or MR2 shadow of any channel is out of range is dropped and leaves INIT_REQ as it was, so before initialization INIT_REQ stays 0, initialization does not start and INIT_DONE stays low. One event is logged with detail 3 and the lowest such channel as source.
+* A write of UPDATE does not start the update of a chosen channel whose MR1 or MR2 shadow is out of range, so an idle channel's UPDATE_BUSY bit stays low, and a busy channel keeps no copy of the refused request. The other channels of the same write start as usual. Each refused channel is logged with detail 3 and the channel as source, so a write that refuses channels 1 and 3 adds 2 to the count and leaves source 1 in LAST.
 
 The ARFM level and address map checks of the same write are made as usual. Events of the three checks that meet in one cycle are all counted, and LAST then keeps the ARFM level first, then the address map, then the latency of the lowest channel. For example, a write of 0x41 to MR2 of channel 0 (RL 65) followed by a write that sets INIT_REQ reads 1 in ERR_COUNT9 and 0x00000003 in ERR_LAST9.
