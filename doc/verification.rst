@@ -89,7 +89,7 @@ Test levels
      - every single-pin error and 600 double errors against reedsolo, WL and RL placement at many values, DBIac and its resets, DPAR, completion-FIFO pressure, RMW routing
    * - ``refresh.list``
      - ``chw_refresh``, ``chw_recfg``
-     - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, tREFI cuts from the longest value to 600 CK and updates at the highest debt in each mode, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up and its end under traffic after a wake payment, RAA relief without RFM that holds no bank while no REFab can be paid, initialization, updates, ARFM change, the training race, reset in an MRS sequence
+     - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, tREFI cuts from the longest value to 600 CK and updates at the highest debt in each mode, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up and its end under traffic after a wake payment, RAA relief without RFM that holds no bank while no REFab can be paid, initialization, updates, update requests made while an update runs or waits, ARFM change, the training race, reset in an MRS sequence
    * - ``csr.list``
      - ``chw_csr``
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
