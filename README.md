@@ -5,11 +5,12 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-Every feature of the requirements is built on revision 05ebae8 of the RTL,
-and each target that `make pnr` runs has passed on it. Release 1.0 waits on
-two register races of reconfiguration that break device rules (design
-review, rows Z1 and Z2); the known issues below list them with the targets
-that are missed.
+Every feature of the requirements is built. Revision 05ebae8 of the RTL
+passed every target that `make pnr` runs. The RTL has since changed in
+reconfiguration and the register block, to close two register races and
+to refuse read and write latencies that the data paths cannot follow
+(design review, rows Z1, Z2 and Z4), and those units are not yet laid out
+again, so this is not yet release 1.0.
 
 Each AXI burst is split into 64 B lines, queued per PC and scheduled
 first-ready first-come onto the row and column slots that the two PCs of a
@@ -74,7 +75,7 @@ and the reference model every response in all of them. A test name ending in
 | RAA counter per bank, ACT held at RAAMMT, RFM only where Table 37 says the device recognizes it, all four ARFM levels | `chw_refresh_raa`, `chw_refresh_pc` | `top_raa_rfm_*`, `top_grant_raammt_*`, `top_arfm_change_*` |
 | RAA relief by REFab on a device that ignores RFM, closing no row before its first column command | `chw_refresh_pc`, `chw_txq` | `top_relief_norfm_*`, `top_grant_raammt_norfm_rows_*`, `top_relief_batch_*` |
 | Initialization after the programmed power-up wait | `chw_recfg_lane` | `top_init_*`, `top_pwr_up_wait_*` |
-| Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set, RL and WL switched at the commit, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
+| Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set copied at the request, RL and WL switched at the commit and checked against the data paths' range, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
 | ARFM level change once RAA is zero everywhere, the same level on every channel, and a request during a change kept for the next | `chw_recfg_arfm` | `top_arfm_change_*`, `top_arfm_retarget_*` |
 | Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`) | `top_ecc_pins_*`, `top_ecc_off_*`, `top_poison_partial_*` |
 | Write DBIac with its own state, and read DBI decode that follows the device's state resets (MRS, write-to-read turnaround, SRX, RESET_n) | `chw_wdp`, `chw_rdp` | `top_turnaround_*`, `top_dbi_srx_*`, `top_points_dbi_reset_small`, `top_dbi_train_*` |
@@ -273,23 +274,10 @@ a test, a probe, or a review of the design or of its tests.
 - The controller has no tPPD timer. The HBM3 operations chapter lets two
   precharges go in one CK subject to tPPD and gives no value, so a device
   whose tPPD is longer than half a CK is not supported.
-- `top_review2_init_level_small` fails (marked xfail). While
-  initialization runs, the ARFM level follows the LEVEL field every cycle
-  until every channel is open, so a LEVEL write without REQ after the
-  initialization's MR8 leaves MR8 and the RAA thresholds apart until the
-  next ARFM change, and the channel model then reports ACT at or above
-  RAAMMT (design review, row Z1).
-- `top_review2_shadow_race_small` fails (marked xfail). A shadow timing or
-  ECC_EN write made while UPDATE_BUSY is set joins the running update,
-  where the register document says the request copies the set, and the
-  channel model reports RD 1 to 9 CK early (design review, row Z2).
 - Turning ECC_EN on by an update over lines written with host ECC off makes
   about 13% of their later reads come back OKAY with one symbol changed,
   and the rest poisoned (design review, row Z3). Software must rewrite such
   lines after the update.
-- MR1 and MR2 are not range-checked. A read latency outside 2 to 65 or a
-  write latency outside 3 to 33 stops reads or write data for good, which
-  only assertions of the data-path checkers see (design review, row Z4).
 - The read capture frames bursts by counting valid lanes, so a valid lane
   dropped or added by the PHY shifts the framing for good, and a dropped
   burst can hold reconfiguration (design review, row Z5). The channel model
