@@ -331,8 +331,6 @@ endtask
 // Commits a timing set and the MR shadows to one channel and waits for the
 // update to finish; traffic may keep running meanwhile
 task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
-  bit [31:0] value;
-  int waited;
   write_timing_set(t);
   apb.write(reg_mr(channel, 0), mr0);
   apb.write(reg_mr(channel, 1), t.wl);
@@ -341,6 +339,14 @@ task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
   apb.write(reg_mr(channel, 4), t.ap_ras);
   apb.write(reg_mr(channel, 6), t.ap_rtp);
   apb.write(REG_UPDATE, 32'(1) << channel);
+  finish_update(channel, t);
+endtask
+
+// Waits for the update of one channel to end and hands its timing set to the
+// channel model
+task automatic finish_update(int channel, timing_t t);
+  bit [31:0] value;
+  int waited;
   repeat (4) @(posedge clk);
 
   // The controller keeps the old set until its commit, so the channel model
