@@ -244,6 +244,7 @@ module tb_hbmc
   `include "tests/test_batch.svh"
   `include "tests/test_long_burst.svh"
   `include "tests/test_review2.svh"
+  `include "tests/test_latency_rule.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -156,6 +156,9 @@ task automatic run_named_test(string name);
     "batch_hold": test_batch(0);
     "batch_stop": test_batch(1);
     "long_burst": test_long_burst();
+    "latency_range_init": test_latency_range_init();
+    "latency_range_update": test_latency_range_update();
+    "update_copy": test_update_copy();
     default: run_review2_test(name);
   endcase
 endtask
