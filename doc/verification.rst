@@ -113,7 +113,7 @@ Test levels
      - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, a conflicting read under urgent REFpb against a bound computed from the registers, resets in each
    * - ``review.list``
      - ``chw_hbmc``
-     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW)
+     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW), MR1 and MR2 out of range at INIT_REQ and UPDATE, initialization at the edge latencies, and shadow writes while an update runs
 
 Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
@@ -1698,6 +1698,12 @@ while the refresh ledger of some PC holds a partly done round.
      - ``hazard_read_after_write``, ``hazard_write_after_write`` (merge),
        ``hazard_partial_write`` (RMW)
      - AXI master with the reference model
+   * - latency range and update copy
+     - ``latency_refused_init``, ``latency_refused_update``,
+       ``latency_refused_update_mixed``, ``latency_init_rl4_wl4``,
+       ``latency_init_rl63_wl31``, ``update_shadow_write_busy``
+     - the register writes of the tests ``top_latency_range_*`` and
+       ``top_update_copy_small``
 
 The tests ``top_points_*`` (``dv/tb/tests/test_points.svh``) reach the
 points that the other tests left unhit. They run in the small build, with
