@@ -1,9 +1,7 @@
 // Latency range of the MR1 and MR2 shadows, and the copy an UPDATE takes
 
 localparam bit [27:0] LATENCY_DETAIL = 28'd3;
-localparam int LATENCY_RL_LOW = 4;
 localparam int LATENCY_RL_HIGH = 63;
-localparam int LATENCY_WL_LOW = 4;
 localparam int LATENCY_WL_HIGH = 31;
 // Longer than the power-up wait and the MRS sequence of an initialization
 localparam int LATENCY_INIT_WAIT = 3000;
@@ -68,7 +66,7 @@ endtask
 
 // One refused INIT_REQ. With fix_late the shadow is corrected by the next
 // APB write, which must not matter because the check takes the shadows of the
-// INIT_REQ cycle. Until then the channel sees only NOPs with RESET_n low.
+// INIT_REQ cycle. The channel must see only NOPs, with RESET_n held low.
 task automatic latency_refused_init(int channel, latency_setting_t setting, int good_value,
                                     int want_count, bit fix_late);
   bit [31:0] status;
