@@ -40,8 +40,7 @@ endfunction
 
 // The MRS of one channel from a log index on must be exactly one MR1 with wl
 // and one MR2 with rl, in either order
-function automatic void latency_check_mrs(int channel, int from_index, int wl, int rl,
-                                          string what);
+function automatic void latency_check_mrs(int channel, int from_index, int wl, int rl, string what);
   int ops[int];
   int total;
   total = 0;
@@ -51,8 +50,10 @@ function automatic void latency_check_mrs(int channel, int from_index, int wl, i
     ops[decoders[channel].log[k].mr_addr] = decoders[channel].log[k].mr_op;
   end
   if (total != 2 || !ops.exists(1) || !ops.exists(2) || ops[1] != wl || ops[2] != rl)
-    tb_fail($sformatf("%s sent %s, want MR1=%0d and MR2=%0d", what,
-                      latency_mrs_list(channel, from_index), wl, rl));
+    tb_fail(
+        $sformatf(
+        "%s sent %s, want MR1=%0d and MR2=%0d", what, latency_mrs_list(channel, from_index), wl, rl
+        ));
 endfunction
 
 // Writes of the MR1 and MR2 shadows of one channel
@@ -71,8 +72,13 @@ task automatic latency_refused_init(int channel, latency_setting_t setting, int 
                                     int want_count, bit fix_late);
   bit [31:0] status;
   string what;
-  what = $sformatf("INIT_REQ with MR%0d = %0d on channel %0d%s", setting.address, setting.value,
-                   channel, fix_late ? ", corrected in the next write" : "");
+  what = $sformatf(
+      "INIT_REQ with MR%0d = %0d on channel %0d%s",
+      setting.address,
+      setting.value,
+      channel,
+      fix_late ? ", corrected in the next write" : ""
+  );
   apb.write(reg_mr(channel, setting.address), 32'(setting.value));
   apb.write(REG_CTRL, CTRL_INIT_REQ | CTRL_ECC_EN);
   tb_cover_pkg::hit("latency_refused_init");
@@ -86,10 +92,18 @@ task automatic latency_refused_init(int channel, latency_setting_t setting, int 
     end
   end
   foreach (channels[c]) begin
-    if (phy_reset_n[c] !== 1'b0) tb_fail($sformatf("%s: phy_reset_n of channel %0d released", what, c));
+    if (phy_reset_n[c] !== 1'b0)
+      tb_fail($sformatf("%s: phy_reset_n of channel %0d released", what, c));
     if (decoders[c].log.size() != 0)
-      tb_fail($sformatf("%s: channel %0d received %0d commands (MRS %s)", what, c,
-                        decoders[c].log.size(), latency_mrs_list(c, 0)));
+      tb_fail($sformatf(
+              "%s: channel %0d received %0d commands (MRS %s)",
+              what,
+              c,
+              decoders[c].log.size(),
+              latency_mrs_list(
+                  c, 0
+              )
+              ));
   end
   check_error_log(EVT_ILLEGAL_CFG, want_count, latency_last(channel), what);
   apb.write(reg_mr(channel, setting.address), 32'(good_value));
@@ -115,8 +129,8 @@ task automatic test_latency_range_init();
   refused = 0;
   foreach (LATENCY_ILLEGAL[k]) begin
     refused++;
-    latency_refused_init(bad_channel, LATENCY_ILLEGAL[k], (LATENCY_ILLEGAL[k].address == 2) ? 16 : 8,
-                         refused, 0);
+    latency_refused_init(bad_channel, LATENCY_ILLEGAL[k],
+                         (LATENCY_ILLEGAL[k].address == 2) ? 16 : 8, refused, 0);
   end
   refused++;
   latency_refused_init(bad_channel, LATENCY_ILLEGAL[1], 16, refused, 1);
@@ -133,8 +147,18 @@ task automatic test_latency_range_init();
   init_zeroed(4096);
   foreach (channels[c])
     if (channels[c].mr_value(2) != 8'(rl) || channels[c].mr_value(1) != 8'(wl))
-      tb_fail($sformatf("channel %0d initialized to MR2 %0d and MR1 %0d, want %0d and %0d", c,
-                        channels[c].mr_value(2), channels[c].mr_value(1), rl, wl));
+      tb_fail($sformatf(
+              "channel %0d initialized to MR2 %0d and MR1 %0d, want %0d and %0d",
+              c,
+              channels[c].mr_value(
+                  2
+              ),
+              channels[c].mr_value(
+                  1
+              ),
+              rl,
+              wl
+              ));
   check_error_log(EVT_ILLEGAL_CFG, refused, latency_last(bad_channel), "edge values accepted");
 
   random_traffic(80, 0, 4096 * LINE_BYTES, 50, 8, 4);
@@ -150,8 +174,8 @@ endtask
 // UPDATE_BUSY and send no MRS. The log must then hold want_count events with
 // LAST from want_source. An update still running at the end is reported in
 // stuck, so that the test can stop instead of waiting on a hung channel.
-task automatic latency_update_write(bit [3:0] request, bit [3:0] refuse, timing_t t,
-                                    int want_count, int want_source, output bit stuck);
+task automatic latency_update_write(bit [3:0] request, bit [3:0] refuse, timing_t t, int want_count,
+                                    int want_source, output bit stuck);
   bit [31:0] status;
   bit [3:0] accepted;
   bit [3:0] handed;
@@ -174,7 +198,7 @@ task automatic latency_update_write(bit [3:0] request, bit [3:0] refuse, timing_
 
   // Accepted channels get the new set when their bit falls, as in
   // update_channel, and the refused ones are watched meanwhile
-  seen = 0;
+  seen   = 0;
   handed = 0;
   waited = 0;
   repeat (4) @(posedge clk);
@@ -195,19 +219,44 @@ task automatic latency_update_write(bit [3:0] request, bit [3:0] refuse, timing_
   if (handed != accepted)
     tb_fail($sformatf("%s: accepted channels %b did not end, STATUS %h", what, accepted, status));
   stuck = busy != 0;
-  if (stuck) tb_fail($sformatf("%s: updates %b still running after %0d cycles", what, busy, waited));
+  if (stuck)
+    tb_fail($sformatf("%s: updates %b still running after %0d cycles", what, busy, waited));
   if (seen != 0) tb_fail($sformatf("%s: UPDATE_BUSY seen on refused channels %b", what, seen));
   foreach (channels[c]) begin
     string sent;
     sent = latency_mrs_list(c, start[c]);
-    if (refuse[c] && sent != "") tb_fail($sformatf("%s: refused channel %0d sent %s", what, c, sent));
-    if (refuse[c] && (channels[c].mr_value(1) != mr_before[c][0] ||
-                      channels[c].mr_value(2) != mr_before[c][1]))
-      tb_fail($sformatf("%s: refused channel %0d now at MR1 %0d and MR2 %0d", what, c,
-                        channels[c].mr_value(1), channels[c].mr_value(2)));
+    if (refuse[c] && sent != "")
+      tb_fail($sformatf("%s: refused channel %0d sent %s", what, c, sent));
+    if (refuse[c] && (channels[c].mr_value(
+            1
+        ) != mr_before[c][0] || channels[c].mr_value(
+            2
+        ) != mr_before[c][1]))
+      tb_fail($sformatf(
+              "%s: refused channel %0d now at MR1 %0d and MR2 %0d",
+              what,
+              c,
+              channels[c].mr_value(
+                  1
+              ),
+              channels[c].mr_value(
+                  2
+              )
+              ));
     if (accepted[c] && (channels[c].mr_value(1) != t.wl || channels[c].mr_value(2) != t.rl))
-      tb_fail($sformatf("%s: channel %0d now at MR1 %0d and MR2 %0d, want %0d and %0d", what, c,
-                        channels[c].mr_value(1), channels[c].mr_value(2), t.wl, t.rl));
+      tb_fail($sformatf(
+              "%s: channel %0d now at MR1 %0d and MR2 %0d, want %0d and %0d",
+              what,
+              c,
+              channels[c].mr_value(
+                  1
+              ),
+              channels[c].mr_value(
+                  2
+              ),
+              t.wl,
+              t.rl
+              ));
   end
   check_error_log(EVT_ILLEGAL_CFG, want_count, latency_last(want_source), what);
 endtask
@@ -269,8 +318,16 @@ task automatic test_latency_range_update();
     if (c == 1 && NUM_CHANNELS >= 4) continue;
     update_channel(c, good, 8'h00);
     if (channels[c].mr_value(2) != good.rl || channels[c].mr_value(1) != good.wl)
-      tb_fail($sformatf("legal update: channel %0d at MR2 %0d and MR1 %0d", c,
-                        channels[c].mr_value(2), channels[c].mr_value(1)));
+      tb_fail($sformatf(
+              "legal update: channel %0d at MR2 %0d and MR1 %0d",
+              c,
+              channels[c].mr_value(
+                  2
+              ),
+              channels[c].mr_value(
+                  1
+              )
+              ));
   end
   check_error_log(EVT_ILLEGAL_CFG, refused, latency_last(0), "legal updates");
   wait_idle(100_000, "traffic across the refused updates");
@@ -320,7 +377,8 @@ task automatic latency_stored_write(int bank, int row, output logic [BURST_UI*DQ
     waited++;
     channels[0].read_burst(0, bank, row, 0, data, ecc);
   end while (data == '0 && waited < 20_000);
-  if (data == '0) tb_fail($sformatf("the write of bank %0d row %0d never reached the device", bank, row));
+  if (data == '0)
+    tb_fail($sformatf("the write of bank %0d row %0d never reached the device", bank, row));
 endtask
 
 // Software requests an update of channel 0 to set A (tRCDRD 26, RL 20, WL
@@ -378,8 +436,11 @@ task automatic test_update_copy();
   latency_stored_write(5, 7, data, ecc);
   result = rs_check::classify(data, ecc, position);
   if (result != rs_check::RS_CLEAN || ecc == '0)
-    tb_fail($sformatf("after the first update a write stored ECC %h (%s), want its check symbols",
-                      ecc, result.name()));
+    tb_fail($sformatf(
+            "after the first update a write stored ECC %h (%s), want its check symbols",
+            ecc,
+            result.name()
+            ));
 
   // Set B by a second request
   start = decoders[0].log.size();
@@ -392,8 +453,9 @@ task automatic test_update_copy();
   gap_second = latency_act_to_rd(0, 0, 3, mark);
   latency_stored_write(5, 9, data, ecc);
   if (ecc != '0) tb_fail($sformatf("after the second update a write stored ECC %h, want 0", ecc));
-  $display("tb_hbmc: smallest ACT to RD %0d CK under set A (tRCDRD %0d), %0d CK under set B (tRCDRD %0d)",
-           gap_first, first.rcdrd, gap_second, second.rcdrd);
+  $display(
+      "tb_hbmc: smallest ACT to RD %0d CK under set A (tRCDRD %0d), %0d CK under set B (tRCDRD %0d)",
+      gap_first, first.rcdrd, gap_second, second.rcdrd);
   if (gap_second < 0 || gap_second >= first.rcdrd)
     tb_fail("no read opened its row sooner than set A allows after the second update");
 endtask
