@@ -185,6 +185,7 @@ task automatic latency_update_write(bit [3:0] request, bit [3:0] refuse, timing_
   logic [7:0] mr_before[NUM_CHANNELS][2];
   string what;
   int waited;
+  int open_bursts;
   what = $sformatf("UPDATE %b with channels %b out of range", request, refuse);
   accepted = request & ~refuse;
   foreach (channels[c]) begin
@@ -192,6 +193,9 @@ task automatic latency_update_write(bit [3:0] request, bit [3:0] refuse, timing_
     mr_before[c][0] = channels[c].mr_value(1);
     mr_before[c][1] = channels[c].mr_value(2);
   end
+  open_bursts = 0;
+  foreach (masters[p]) open_bursts += masters[p].wr_open.size() + masters[p].rd_open.size();
+  if (open_bursts == 0) tb_fail($sformatf("%s: no burst open at the write", what));
   apb.write(REG_UPDATE, 32'(request));
   if (refuse != 0) tb_cover_pkg::hit("latency_refused_update");
   if (accepted != 0 && refuse != 0) tb_cover_pkg::hit("latency_refused_update_mixed");
