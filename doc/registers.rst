@@ -117,7 +117,7 @@ Identification and control
 
 The UPDATE and ARFM requests are passed to reconfiguration as single-cycle pulses. A write to ARFM with REQ set uses the LEVEL value of the same write. An ARFM request written while ARFM_BUSY is set is kept with its level and starts a new change as soon as the running one has committed, so every change writes one level on all channels. A later request replaces the level of one still kept, and ARFM_BUSY stays set until the kept change has committed.
 
-Initialization and updates work from copies of the shadows. INIT_REQ copies the shadow timing set with T_POWER_UP, ECC_EN, every channel's MR shadows and the ARFM level that LEVEL and DEV_ARFM give, as they stand when the write that sets it completes. An UPDATE request copies the shadow timing set, ECC_EN and the MR shadows of each channel it starts, as they stand when its write completes, and that channel's MRS commands, commit and reopen wait use the copy. Shadow writes made after a request therefore wait for the next request. For example, an update of channel 0 requested with T_RCDRD at 20 commits 20 even if T_RCDRD is written to 10 while UPDATE_BUSY is still set. A request for a channel whose UPDATE_BUSY bit is set keeps its own copy and runs as a second update after the first has committed. If the first has not yet started to quiesce the channel, the two are merged and only the later copy is used. UPDATE_BUSY stays set until the last kept request has committed.
+Initialization and updates work from copies of the shadows. INIT_REQ copies the shadow timing set with T_POWER_UP, ECC_EN, every channel's MR shadows and the ARFM level that LEVEL and DEV_ARFM give, as they stand when the write that sets it completes. An UPDATE request copies the shadow timing set, ECC_EN and the MR shadows of each channel it starts, as they stand when its write completes, and that channel's MRS commands, commit and reopen wait use the copy. Shadow writes made after a request therefore wait for the next request. For example, an update of channel 0 requested with T_RCDRD at 20 commits 20 even if T_RCDRD is written to 10 while UPDATE_BUSY is still set. A request for a channel whose UPDATE_BUSY bit is set keeps its own copy and runs as a second update after the first has committed. If the first has not yet started to quiesce the channel, the two are merged and only the later copy is used. UPDATE_BUSY stays set until the last kept request has committed. An update that turns ECC_EN on leaves every line written while it was off without check symbols, and a later read of such a line can come back OKAY with one symbol wrongly corrected, so software must rewrite every line in use after that update and before reading it. An update that turns ECC_EN off needs no rewrite.
 
 A write of LEVEL without REQ changes no channel, and neither does a write of DEV_ARFM. This also holds while initialization runs, because initialization took its level with INIT_REQ, so a new level reaches the channels only through an ARFM request, which waits until INIT_DONE.
 

@@ -274,10 +274,6 @@ a test, a probe, or a review of the design or of its tests.
 - The controller has no tPPD timer. The HBM3 operations chapter lets two
   precharges go in one CK subject to tPPD and gives no value, so a device
   whose tPPD is longer than half a CK is not supported.
-- Turning ECC_EN on by an update over lines written with host ECC off makes
-  about 13% of their later reads come back OKAY with one symbol changed,
-  and the rest poisoned (design review, row Z3). Software must rewrite such
-  lines after the update.
 - The read capture frames bursts by counting valid lanes, so a valid lane
   dropped or added by the PHY shifts the framing for good, and a dropped
   burst can hold reconfiguration (design review, row Z5). The channel model
