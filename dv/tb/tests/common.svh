@@ -160,6 +160,8 @@ task automatic run_named_test(string name);
     "latency_range_init": test_latency_range_init();
     "latency_range_update": test_latency_range_update();
     "update_copy": test_update_copy();
+    "review3_merge_hold": test_review3_merge_hold();
+    "review3_refused_ctrl": test_review3_refused_ctrl();
     default: run_review2_test(name);
   endcase
 endtask
