@@ -986,3 +986,97 @@ chain of 12 UI selects ahead of an 8-bit count.
      - high, if reachable
      - Safe. At the start of a cycle the queue holds at most the grants of the ten cycles before, two and one in turn, so 15. The cycle pops the oldest before it adds at most two, so the queue peaks at 16. A probe that streamed 512 write bursts on PC0 at WL 31 and RL 40 peaked at 14.
      - ``a_no_overflow`` of the queue checker; probe run, not kept
+
+Review of the request copies and the latency check
+--------------------------------------------------
+
+The change to reconfiguration and the register block was reviewed in the same
+way on revision cfbf01e: initialization takes its ARFM level in the INIT_REQ
+cycle only, each lane works from a pending and a current copy of the shadows,
+and INIT_REQ and UPDATE are refused with RL or WL out of range. We read the
+requirements, the register document, the specification's reconfiguration
+section and the RTL of ``chw_recfg``, ``chw_recfg_lane``, ``chw_recfg_arfm``,
+``chw_csr`` and their checkers, and worked the cases below cycle by cycle. A
+fault that software can reach in the small build has a top-level test there,
+which fails on this RTL and is marked xfail. The RTL was not changed.
+
+We ran ``top_review3_merge_hold_small`` and ``top_review3_refused_ctrl_small``
+(both fail as rows R3-1 and R3-2 say), ``top_review2_shadow_race_small``
+(passed), two probes on the register unit's bench in both builds (not kept)
+and the unit synthesis of ``chw_recfg`` and ``chw_csr``. No large-build
+top-level test and no synthesis of a whole build were run. Note that the lane
+checker does not assert that an update start loads the pending set
+(``a_current_copy_held`` only ties a change of the current set to a load).
+``recfg_update_copy`` changes the shadows in the cycle after each request, so
+by our reading a start that loaded the shadows instead would fail it, but that
+fault was not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Small build. Software requests an update of channel 0 with MR15 at 0x11 just after a REFab, writes MR15 0x22 and requests again 9 cycles later. The first update waits in LANE_HOLD for the running tRFCab, and its first PREab goes out 396 CK after the REFab, so it had not started to quiesce the channel when the second request came. The register document merges the two and uses only the later copy. The lane took the first copy when it left LANE_BLOCK, two cycles after the request, so it runs two updates (MR15=17, then MR15=34, and four PREab instead of two). A request in the cycle the lane leaves LANE_BLOCK is kept the same way.
+     - low
+     - Open. Either the lane takes the current set and clears its kept flag when it leaves LANE_HOLD for LANE_QUIESCE, which is what the register document says, or the document says that requests merge only until the update holds refresh, two cycles after the first request unless training or a tMOD wait delays it. Both ways commit only sets that software requested, so the cost is a second quiesce.
+     - ``top_review3_merge_hold_small`` (xfail)
+   * - R3-2
+     - Small build, after reset. MR2 of channel 0 holds 64, and software writes CTRL with INIT_REQ and FILL_EN set and ECC_EN clear. The register document says that the write is dropped, so CTRL should keep its reset value 0x10. It reads 0x02, because ``chw_csr`` gates only the INIT_REQ bit with the range check. Software that corrects MR2 and then sets INIT_REQ by a read-modify-write of CTRL initializes with the fill on and host ECC off.
+     - low
+     - Open. Either the range check gates the whole CTRL write, or the register document says that only INIT_REQ is left as it was.
+     - ``top_review3_refused_ctrl_small`` (xfail)
+   * - R3-3
+     - Large build, the map of every port illegal, and two UPDATE writes back to back. The second request re-arms the ports that the check has not yet visited for the first, so each of them is reported once for both requests. A probe on the register bench counted 10 events in class 9, where one report per illegal port and request gives 16, and then 8 for a third write alone. The small build visits both ports within two cycles of a write, before the next write can complete, and counted 4 of 4. The map check is older than this change.
+     - low
+     - Open. Proposed: keep a second armed mask while ports of an earlier request are still armed, or state in the register document that requests within one visit of the ports share their reports.
+     - none (probe, not kept; the small build cannot reach it)
+   * - R3-4
+     - An UPDATE of channel 0 in the cycle its running update commits, and one in the cycle after.
+     - high, if reachable
+     - Safe. In the commit cycle the request sets the kept flag and loads the pending set while UPDATE_BUSY is still high, so the lane leaves LANE_NORMAL again in the next cycle and runs a second update from the new copy. A request one cycle later finds LANE_NORMAL and starts a new update. Its write completed one cycle before, and a STATUS read forms its word two cycles after the write at the earliest, so no read sees UPDATE_BUSY low in between.
+     - ``recfg_update_copy``; ``a_pending_copy``, ``a_busy_from_request``
+   * - R3-5
+     - An UPDATE in the same cycle as INIT_REQ, and one before INIT_DONE.
+     - medium, if reachable
+     - Safe. CTRL and UPDATE are different words, and APB writes complete at most every third cycle, so the lanes never see both requests in one cycle. A request after INIT_REQ loads the pending set and waits, because a lane whose ports are not yet open goes to LANE_FILL first, and the update runs after the fill from its own copy. A request before INIT_REQ waits the same way and then commits the shadows of its own write, older than those INIT_REQ took, as the copy rule gives. While INIT_REQ is refused it waits with UPDATE_BUSY set.
+     - by construction
+   * - R3-6
+     - An ARFM request during initialization, and one during an update.
+     - medium, if reachable
+     - Safe. The coordinator keeps the request until INIT_DONE, and initialization took its level in the first INIT_REQ cycle, so nothing reaches MR8 before INIT_DONE. A lane in an update finishes it, and the change starts in its next LANE_NORMAL cycle, ahead of a kept update. ARFM and training MR8 writes build MR8 from the current set, so the shadows of a kept update do not leak into them.
+     - ``top_review2_init_level_small``, ``top_arfm_retarget_*``, ``recfg_arfm_busy``
+   * - R3-7
+     - An INIT_REQ refused for latency, and repeated after MR2 is corrected.
+     - medium, if reachable
+     - Safe apart from row R3-2. The refused write leaves INIT_REQ low, so ``init_seen_q`` in ``chw_recfg`` stays low and the repeated write gives the first INIT_REQ cycle. That cycle copies the shadows and takes the ARFM level as they then stand. Each write arms the map check and logs its own latency and ARFM level events.
+     - ``top_latency_range_init_*`` (five refusals, then initialization)
+   * - R3-8
+     - A reset in mid-update, between the copy and the commit.
+     - medium, if reachable
+     - Safe. Both sets, the kept flag and the register block share the synchronized reset, so no copy outlives it, and the next INIT_REQ loads the current set. The checker's unreset flops sample the reset values during the reset, which spans at least two edges.
+     - ``recfg_reset_mid_mrs``, ``top_reset_*``
+   * - R3-9
+     - ECC_EN and the MR8 bits in the copies.
+     - medium, if reachable
+     - Safe. ECC_EN reaches the data paths only through a commit, which takes it from the current set, or in the INIT_REQ cycle from the shadow that the same cycle copies. Both sets hold the MR8 ARFM and WDQS2CK bits at zero, and every MR8 target replaces them with the lane's level and WDQS2CK. The other MR8 bits of an ARFM or training write come from the current set, which matches the device.
+     - ``recfg_update_copy`` (ECC_EN of each request), ``a_commit_from_copy``
+   * - R3-10
+     - INIT_REQ while DEV_ARFM is 0, LEVEL is 1 and MR2 of the last channel is 64, so an ARFM level refusal and a latency refusal meet, with a map report of an earlier write beside them.
+     - low, if reachable
+     - Safe. Both events of one write leave their flops in the cycle after its access cycle, in slots 0 and 2 plus the channel of the class 9 log, and a map report (slot 1) comes 3 to 12 cycles after its own write, so it can meet them only from an earlier one and still ranks between them. A probe on the register bench read 2 in ERR_COUNT9 and 0x00000001 in ERR_LAST9 in both builds, as the register document gives.
+     - probe, not kept; ``top_latency_range_*``
+   * - R3-11
+     - UPDATE_BUSY against the copies: a STATUS read right after the UPDATE write, and a shadow write right after a read of 0.
+     - medium, if reachable
+     - Safe. The write completes at the end of access cycle A, the lane loads the pending set and the kept flag at the end of A + 1, and UPDATE_BUSY is high from A + 2, where the first read after the write forms its word. The bit falls in the cycle after the commit, together with the committed set, so a shadow write after a read of 0 waits for the next request.
+     - ``a_busy_from_request``; ``recfg_update_copy``; ``top_review2_shadow_race_small``
+   * - R3-12
+     - The new compare and multiplexer paths against 2,083 ps.
+     - medium, if reachable
+     - Met in the unit runs at the slow corner. ``chw_recfg`` (four channels, 17,205 cells) meets with 26 ps by the layout estimate, against 70 ps in the verification document's earlier table. Its worst path is still ``pack_recfg_mrs_grant`` to ``timing_q``, 8 cells after the port buffer. The new enable of the current set runs 18 cells from the same grant through the next state to 344 flops per lane and has 191 ps before repair. ``chw_csr`` meets with 46 ps on its read multiplexer, and none of the flops behind the range compare is among its 20 worst endpoints, which start at 411 ps before repair. By our count the compare is 2 levels per field and the INIT_REQ gate and the lowest-channel pick add 3 to 4. The grant's real arrival from the slot packer was not timed, and the README's known issue on grant inputs at 800 ps applies to the new path as well.
+     - ``make synth-units`` (the two units only)

@@ -122,7 +122,7 @@ Test levels
      - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, a conflicting read under urgent REFpb against a bound computed from the registers, resets in each
    * - ``review.list``
      - ``chw_hbmc``
-     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW), MR1 and MR2 out of range at INIT_REQ and UPDATE, initialization at the edge latencies, and shadow writes while an update runs
+     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW), MR1 and MR2 out of range at INIT_REQ and UPDATE, initialization at the edge latencies, shadow writes while an update runs, a second update request while the first waits for a running refresh, and CTRL after a refused INIT_REQ
 
 Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
