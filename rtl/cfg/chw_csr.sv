@@ -277,10 +277,13 @@ module chw_csr
       irq_enable_q <= '0;
     end else if (global_write) begin
       case (write_index_q)
+        // An INIT_REQ refused for its latencies drops the whole CTRL write
         WORD_CTRL: begin
-          if (write_ones[0] && (latency_legal == '1)) init_req_q <= 1'b1;
-          fill_enable_q <= write_word[1];
-          ecc_enable_q  <= write_word[4];
+          if (!write_ones[0] || (latency_legal == '1)) begin
+            if (write_ones[0]) init_req_q <= 1'b1;
+            fill_enable_q <= write_word[1];
+            ecc_enable_q  <= write_word[4];
+          end
         end
         WORD_ARFM: arfm_level_q <= write_word[1:0];
         WORD_IRQ_ENABLE: irq_enable_q <= write_word[EVENT_CLASSES-1:0];

@@ -114,8 +114,11 @@ module chw_recfg_lane
   // Request copies
   // An update request copies the shadows into the pending set, and the update
   // works from the current set, which takes the pending set when the update
-  // starts. Shadow writes after a request therefore wait for the next one,
-  // also while an update runs. Initialization loads the current set itself.
+  // starts to quiesce the channel. A request that arrives while the update
+  // still waits in LANE_BLOCK or LANE_HOLD replaces the pending set and is
+  // merged into it. Shadow writes after a request therefore wait for the next
+  // one, also while an update runs. Initialization loads the current set
+  // itself.
   // RL, WL and the auto-precharge values come from the MR file and T_POWER_UP
   // only from INIT_REQ, so the copies hold zero there and synthesis drops
   // those flops.
@@ -526,8 +529,8 @@ module chw_recfg_lane
   end
 
   // Request copies
-  assign update_start = (state_q == LANE_BLOCK) && (state_next == LANE_HOLD) &&
-      (op_next == OP_UPDATE);
+  assign update_start = (state_q == LANE_HOLD) && (state_next == LANE_QUIESCE) &&
+      (op_q == OP_UPDATE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
