@@ -998,7 +998,8 @@ requirements, the register document, the specification's reconfiguration
 section and the RTL of ``chw_recfg``, ``chw_recfg_lane``, ``chw_recfg_arfm``,
 ``chw_csr`` and their checkers, and worked the cases below cycle by cycle. A
 fault that software can reach in the small build has a top-level test there,
-which fails on this RTL and is marked xfail. The RTL was not changed.
+which failed on the RTL we read. Rows R3-1 and R3-2 were then fixed in the
+RTL as their rows say, and their tests pass.
 
 We ran ``top_review3_merge_hold_small`` and ``top_review3_refused_ctrl_small``
 (both fail as rows R3-1 and R3-2 say), ``top_review2_shadow_race_small``
@@ -1023,13 +1024,13 @@ fault was not run.
    * - R3-1
      - Small build. Software requests an update of channel 0 with MR15 at 0x11 just after a REFab, writes MR15 0x22 and requests again 9 cycles later. The first update waits in LANE_HOLD for the running tRFCab, and its first PREab goes out 396 CK after the REFab, so it had not started to quiesce the channel when the second request came. The register document merges the two and uses only the later copy. The lane took the first copy when it left LANE_BLOCK, two cycles after the request, so it runs two updates (MR15=17, then MR15=34, and four PREab instead of two). A request in the cycle the lane leaves LANE_BLOCK is kept the same way.
      - low
-     - Open. Either the lane takes the current set and clears its kept flag when it leaves LANE_HOLD for LANE_QUIESCE, which is what the register document says, or the document says that requests merge only until the update holds refresh, two cycles after the first request unless training or a tMOD wait delays it. Both ways commit only sets that software requested, so the cost is a second quiesce.
-     - ``top_review3_merge_hold_small`` (xfail)
+     - Fixed. The lane now takes the current set and clears its kept request when it leaves LANE_HOLD for LANE_QUIESCE, as the register document says, and ``a_update_copy`` and ``a_update_start_quiesces`` in its checker tie the copy to that step.
+     - ``top_review3_merge_hold_small``
    * - R3-2
      - Small build, after reset. MR2 of channel 0 holds 64, and software writes CTRL with INIT_REQ and FILL_EN set and ECC_EN clear. The register document says that the write is dropped, so CTRL should keep its reset value 0x10. It reads 0x02, because ``chw_csr`` gates only the INIT_REQ bit with the range check. Software that corrects MR2 and then sets INIT_REQ by a read-modify-write of CTRL initializes with the fill on and host ECC off.
      - low
-     - Open. Either the range check gates the whole CTRL write, or the register document says that only INIT_REQ is left as it was.
-     - ``top_review3_refused_ctrl_small`` (xfail)
+     - Fixed. The range check now gates the whole CTRL write.
+     - ``top_review3_refused_ctrl_small``
    * - R3-3
      - Large build, the map of every port illegal, and two UPDATE writes back to back. The second request re-arms the ports that the check has not yet visited for the first, so each of them is reported once for both requests. A probe on the register bench counted 10 events in class 9, where one report per illegal port and request gives 16, and then 8 for a third write alone. The small build visits both ports within two cycles of a write, before the next write can complete, and counted 4 of 4. The map check is older than this change.
      - low

@@ -116,11 +116,13 @@ module chw_recfg_checker
   // Request copies, checked against registered values of the cycle before
   request_set_t shadow_set_past_q;
   request_set_t current_set_past_q;
+  request_set_t pending_set_past_q;
   logic copy_load_past_q;
 
   always_ff @(posedge clk) begin
     shadow_set_past_q  <= shadow_set;
     current_set_past_q <= current_set_q;
+    pending_set_past_q <= pending_set_q;
     copy_load_past_q   <= update_start || (state_q == LANE_RESET && init_req);
   end
 
@@ -132,6 +134,16 @@ module chw_recfg_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == LANE_RESET && init_req |=> current_set_q == shadow_set_past_q)
   else $error("current set differs from the shadows of INIT_REQ");
+
+  a_update_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_start |=> current_set_q == pending_set_past_q)
+  else $error("current set differs from the pending set at the update start");
+
+  a_update_start_quiesces :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_start |-> state_q == LANE_HOLD && op_q == OP_UPDATE)
+  else $error("update copy taken outside the step into quiesce");
 
   a_current_copy_held :
   assert property (@(posedge clk) disable iff (!rst_n)

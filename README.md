@@ -200,14 +200,6 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
-- `top_review3_merge_hold_small` fails (marked xfail). A second UPDATE of
-  a channel made while the first waits for a running tRFC, before it
-  quiesces, runs as a second update, where the register document merges the
-  two and uses only the later copy (design review, row R3-1).
-- `top_review3_refused_ctrl_small` fails (marked xfail). A CTRL write whose
-  INIT_REQ is refused for a latency out of range still writes FILL_EN and
-  ECC_EN, where the register document drops the write (design review, row
-  R3-2).
 - In the large build, two requests that arm the address map check within one
   visit of the ports share the reports of the ports not yet visited, so class
   9 counts fewer map events than one per illegal port and request (design
