@@ -72,6 +72,10 @@
 //   against zero with host ECC off. The controller's ECC_EN is not on the
 //   pins, so the check runs only once the testbench passes the mode, and
 //   writes to the reserved training row are left out while host ECC is on.
+// - An update changes the mode at its commit, which the testbench sees only
+//   as UPDATE_BUSY low in a later register read. Writes commanded between
+//   the request and that read may carry the old or the requested mode, but
+//   once a burst shows a later requested mode no burst may go back.
 // - Times in messages and in the log are halves from the first clock edge.
 //
 // Testbench interface (call through the instance):
@@ -85,6 +89,9 @@
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_train_row(pc, enable, row)  reserved training row, which names a wake
 //   set_host_ecc(mode)              ECC pins checked as code, as zero, or not
+//   request_host_ecc(mode)          an update took this mode with its request
+//   commit_host_ecc()               the last requested mode is in force
+//   ecc_checks(code, zero)          write bursts checked so far in each mode
 //   set_wdqs2ck_bit(bit), set_wdqs_edge(pc, code)
 //   set_wdqs_period(pc, half_ck)    codes per half CK, 0 for a single edge
 //   set_wdqs_noise(pc, width, percent)
@@ -785,6 +792,9 @@ module hbm3_channel_model
              data_bus.ecc_code_checks);
       $display("%0d against zero, %0d training writes left out", data_bus.ecc_zero_checks,
                data_bus.ecc_training_skips);
+      if (data_bus.ecc_window_checks != 0)
+        $display("%s: %0d of them commanded during an update, %0d mode changes seen there",
+                 report.name, data_bus.ecc_window_checks, data_bus.ecc_window_changes);
     end
     if (report.total != 0) begin
       $display("%s: %0d violations", report.name, report.total);
@@ -858,7 +868,20 @@ module hbm3_channel_model
   endfunction
 
   function automatic void set_host_ecc(host_ecc_e mode);
-    data_bus.host_ecc = mode;
+    data_bus.set_host_ecc(mode);
+  endfunction
+
+  function automatic void request_host_ecc(host_ecc_e mode);
+    data_bus.request_host_ecc(mode);
+  endfunction
+
+  function automatic void commit_host_ecc();
+    data_bus.commit_host_ecc();
+  endfunction
+
+  function automatic void ecc_checks(output int code, output int zero);
+    code = data_bus.ecc_code_checks;
+    zero = data_bus.ecc_zero_checks;
   endfunction
 
   function automatic void set_wdqs2ck_bit(int op_bit);

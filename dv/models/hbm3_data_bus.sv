@@ -52,6 +52,7 @@ package hbm3_data_pkg;
     bit dbi_enable;
     bit dpar_enable;
     bit training;
+    bit ecc_window;
     burst_t value;
     logic [BURST_BITS-1:0] driven_data;
     logic [BURST_UI-1:0][ECC_BITS-1:0] driven_ecc;
@@ -71,6 +72,15 @@ package hbm3_data_pkg;
     int ecc_code_checks;
     int ecc_zero_checks;
     int ecc_training_skips;
+
+    // Modes that an update may bring, in request order after the mode in
+    // force. A write commanded before the commit is seen may carry any of
+    // them from the last one it showed on.
+    bit ecc_window_open;
+    host_ecc_e ecc_modes[$];
+    int ecc_position;
+    int ecc_window_checks;
+    int ecc_window_changes;
 
     hbm3_burst write_ui[MAX_PCS][longint];
     hbm3_burst read_ui[MAX_PCS][longint];
@@ -116,6 +126,11 @@ package hbm3_data_pkg;
       ecc_code_checks = 0;
       ecc_zero_checks = 0;
       ecc_training_skips = 0;
+      ecc_window_open = 1'b0;
+      ecc_modes = '{HOST_ECC_UNCHECKED};
+      ecc_position = 0;
+      ecc_window_checks = 0;
+      ecc_window_changes = 0;
       write_eye_stuck = 1'b0;
       read_eye_stuck = 1'b0;
       for (int pc = 0; pc < MAX_PCS; pc++) begin
@@ -187,6 +202,7 @@ package hbm3_data_pkg;
       burst.dbi_enable = dbi_enable;
       burst.dpar_enable = dpar_enable;
       burst.training = training;
+      burst.ecc_window = ecc_window_open;
       burst.value = '0;
       burst.driven_data = '0;
       burst.driven_ecc = '0;
@@ -342,36 +358,98 @@ package hbm3_data_pkg;
       return symbol;
     endfunction
 
+    // Host ECC set at initialization, in force at once
+    function void set_host_ecc(host_ecc_e mode);
+      host_ecc = mode;
+      ecc_window_open = 1'b0;
+      ecc_modes = '{mode};
+      ecc_position = 0;
+    endfunction
+
+    // An update took this mode with its request
+    function void request_host_ecc(host_ecc_e mode);
+      if (!ecc_window_open) begin
+        ecc_modes = '{host_ecc};
+        ecc_position = 0;
+        ecc_window_open = 1'b1;
+      end
+      ecc_modes.push_back(mode);
+    endfunction
+
+    // The last requested mode is in force
+    function void commit_host_ecc();
+      if (!ecc_window_open) return;
+      host_ecc = ecc_modes[$];
+      ecc_window_open = 1'b0;
+    endfunction
+
+    function bit ecc_matches(host_ecc_e mode, hbm3_burst burst,
+                             logic [BURST_UI-1:0][ECC_BITS-1:0] code);
+      case (mode)
+        HOST_ECC_ON: return burst.training || burst.driven_ecc === code;
+        HOST_ECC_OFF: return burst.driven_ecc === '0;
+        default: return 1'b1;
+      endcase
+    endfunction
+
+    function void count_ecc_check(host_ecc_e mode, hbm3_burst burst);
+      case (mode)
+        HOST_ECC_ON:
+        if (burst.training) ecc_training_skips++;
+        else ecc_code_checks++;
+        HOST_ECC_OFF: ecc_zero_checks++;
+        default: ;
+      endcase
+    endfunction
+
+    function string ecc_mode_name(host_ecc_e mode);
+      return mode == HOST_ECC_ON ? "the code" : mode == HOST_ECC_OFF ? "host ECC off" : "no check";
+    endfunction
+
     // ECC pins of a whole write burst as the controller drove them. With host
     // ECC on they must hold the code's check symbols of the DQ message after
     // DBI decode, and with it off they must be low. Writes to the reserved
     // training row carry the deskew pattern on the ECC pins instead, so they
-    // are checked only with host ECC off.
+    // are checked only with host ECC off. A burst commanded while an update
+    // is open may show the mode in force or a requested one, but the modes
+    // must follow in request order, because each commit changes the mode of
+    // the whole channel once.
     function void check_write_ecc(hbm3_burst burst);
-      logic [BURST_UI-1:0][ECC_BITS-1:0] expected;
-      case (host_ecc)
-        HOST_ECC_ON: begin
-          if (burst.training) begin
-            ecc_training_skips++;
-            return;
+      logic [BURST_UI-1:0][ECC_BITS-1:0] code;
+      string allowed;
+      code = rs_check::encode(burst.driven_data);
+      if (!burst.ecc_window) begin
+        if (host_ecc == HOST_ECC_UNCHECKED) return;
+        if (ecc_matches(host_ecc, burst, code)) begin
+          count_ecc_check(host_ecc, burst);
+          return;
+        end
+        allowed = $sformatf("%s gives %h", ecc_mode_name(host_ecc),
+                            ecc_symbols(host_ecc == HOST_ECC_ON ? code : '0));
+      end else begin
+        ecc_window_checks++;
+        for (int k = ecc_position; k < ecc_modes.size(); k++) begin
+          if (!ecc_matches(ecc_modes[k], burst, code)) continue;
+          if (k != ecc_position) begin
+            ecc_window_changes++;
+            allowed = ecc_mode_name(ecc_modes[k]);
+            $display("%s: T%0d.%0d write bursts of the channel show %s from here on", report.name,
+                     burst.command_half / 2, 5 * (burst.command_half % 2), allowed);
+            ecc_position = k;
           end
-          expected = rs_check::encode(burst.driven_data);
-          ecc_code_checks++;
+          count_ecc_check(ecc_modes[k], burst);
+          return;
         end
-        HOST_ECC_OFF: begin
-          expected = '0;
-          ecc_zero_checks++;
-        end
-        default: return;
-      endcase
-      if (burst.driven_ecc === expected) return;
+        allowed = ecc_mode_name(ecc_modes[ecc_position]);
+        allowed = $sformatf("an update in progress allows %s or a later requested mode (code %h)",
+                            allowed, ecc_symbols(code));
+      end
       report.flag(V_WR_ECC, burst.command_half, $sformatf(
-                  "write burst of PC%0d at UI %0d: ECC1/ECC0 symbols %h where %s gives %h",
+                  "write burst of PC%0d at UI %0d: ECC1/ECC0 symbols %h where %s",
                   burst.pc,
                   burst.start_ui,
                   ecc_symbols(burst.driven_ecc),
-                  host_ecc == HOST_ECC_ON ? "the code" : "host ECC off",
-                  ecc_symbols(expected)
+                  allowed
                   ));
     endfunction
 

@@ -1110,6 +1110,25 @@ module tb_hbm3_model #(
         frames.wr(b + 48, 0, 4, 0, data, rs_check::encode(data) | 16'h0001);
         run_out();
       end
+      "wr_ecc_update": begin
+        logic [255:0] other = random_burst();
+        expect_kind(V_WR_ECC, 2);
+        u_model.set_host_ecc(HOST_ECC_ON);
+        u_model.request_host_ecc(HOST_ECC_OFF);
+        frames.act(b + 20, 0, 0, 1);
+
+        // Code, then zero, then code again after the change was seen
+        frames.wr(b + 40, 0, 0, 0, data, rs_check::encode(data));
+        frames.wr(b + 44, 0, 0, 1, other, '0);
+        frames.wr(b + 48, 0, 0, 2, data, rs_check::encode(data));
+
+        // After the commit only zero passes
+        frames.wr(b + 70, 0, 0, 3, other, '0);
+        frames.wr(b + 74, 0, 0, 4, other, rs_check::encode(other));
+        run_to_ck(b + 60);
+        u_model.commit_host_ecc();
+        run_out();
+      end
       default: $fatal(1, "unknown data rule %s", rule);
     endcase
   endtask
