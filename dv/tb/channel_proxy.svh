@@ -21,6 +21,8 @@ virtual class channel_proxy;
   pure virtual function void inject_read_dbi(int pc, int lane, int bursts);
   pure virtual function void clear_injections(int pc);
   pure virtual function int violation_total();
+  // Write bursts whose ECC pins were checked against the code and against zero
+  pure virtual function void ecc_checks(output int code, output int zero);
   pure virtual function int refresh_debt(int pc, int sid);
   pure virtual function int refresh_window(int pc, int sid);
   // Some SID of the PC has a REFpb round partly done

@@ -62,6 +62,10 @@ module tb_channel_proxy
       return u_model.violation_total();
     endfunction
 
+    function void ecc_checks(output int code, output int zero);
+      u_model.ecc_checks(code, zero);
+    endfunction
+
     function int refresh_debt(int pc, int sid);
       return u_model.refresh_debt(pc, sid);
     endfunction

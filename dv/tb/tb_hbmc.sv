@@ -132,25 +132,43 @@ module tb_hbmc
       .phy_reset_n(phy_reset_n)
   );
 
-  // Host ECC as the controller takes it, which the channel models check the
-  // ECC pins against: ECC_EN's reset value, then ECC_EN of each CTRL write
-  // that sets INIT_REQ. An update also takes ECC_EN, which the models do not
-  // follow, so an update after a change of ECC_EN fails the test.
-  bit host_ecc = 1'b1;
-  bit ctrl_ecc_en = 1'b1;
+  // Host ECC as each channel takes it, for the channel models' check of the
+  // ECC pins. The first CTRL write that sets INIT_REQ gives every channel its
+  // ECC_EN, and each UPDATE request gives ECC_EN as it stands to the channels
+  // it starts. A request refused for its latency shadows gives nothing. The
+  // MR1 and MR2 shadows are followed for that check alone.
+  bit ctrl_ecc_en;
+  bit init_requested;
+  logic [7:0] wl_shadow[NUM_CHANNELS];
+  logic [7:0] rl_shadow[NUM_CHANNELS];
+  wire apb_done = apb_if.psel && apb_if.penable && apb_if.pready && !apb_if.pslverr;
+
+  function automatic bit latency_legal(int channel);
+    return wl_shadow[channel][4:0] >= 4 && rl_shadow[channel] >= 4 && rl_shadow[channel] <= 63;
+  endfunction
+
+  function automatic bit latency_legal_all();
+    foreach (wl_shadow[c]) if (!latency_legal(c)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      host_ecc <= 1'b1;
       ctrl_ecc_en <= 1'b1;
-    end else if (apb_if.psel && apb_if.penable && apb_if.pready && apb_if.pwrite &&
-                 !apb_if.pslverr && apb_if.pstrb[0]) begin
+      init_requested <= 1'b0;
+      foreach (wl_shadow[c]) begin
+        wl_shadow[c] <= 8'd8;
+        rl_shadow[c] <= 8'd16;
+      end
+    end else if (apb_done && apb_if.pwrite && apb_if.pstrb[0]) begin
       if (apb_if.paddr == APB_ADDR_BITS'(REG_CTRL)) begin
         ctrl_ecc_en <= apb_if.pwdata[4];
-        if (apb_if.pwdata[0]) host_ecc <= apb_if.pwdata[4];
+        if (apb_if.pwdata[0] && latency_legal_all()) init_requested <= 1'b1;
       end
-      if (apb_if.paddr == APB_ADDR_BITS'(REG_UPDATE) && apb_if.pwdata[3:0] != 0 &&
-          ctrl_ecc_en != host_ecc)
-        tb_fail("an update takes a new ECC_EN, which the channel models do not follow");
+      foreach (wl_shadow[c]) begin
+        if (apb_if.paddr == APB_ADDR_BITS'(reg_mr(c, 1))) wl_shadow[c] <= apb_if.pwdata[7:0];
+        if (apb_if.paddr == APB_ADDR_BITS'(reg_mr(c, 2))) rl_shadow[c] <= apb_if.pwdata[7:0];
+      end
     end
   end
 
@@ -187,9 +205,40 @@ module tb_hbmc
 
     tb_channel_proxy #(.CHANNEL(c)) u_proxy ();
 
+    // The commit of an update is seen only as UPDATE_BUSY low in a STATUS
+    // read. A read before the busy bit was first seen high could come ahead
+    // of it, so the mode is handed over at a low read after a high one.
+    bit ecc_update_open;
+    bit ecc_busy_seen;
     initial u_model.set_host_ecc(hbm3_model_pkg::HOST_ECC_ON);
-    always @(host_ecc)
-      u_model.set_host_ecc(host_ecc ? hbm3_model_pkg::HOST_ECC_ON : hbm3_model_pkg::HOST_ECC_OFF);
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        ecc_update_open <= 1'b0;
+        ecc_busy_seen <= 1'b0;
+        u_model.set_host_ecc(hbm3_model_pkg::HOST_ECC_ON);
+      end else if (apb_done && apb_if.pwrite && apb_if.pstrb[0]) begin
+        if (apb_if.paddr == APB_ADDR_BITS'(REG_CTRL) && apb_if.pwdata[0] && !init_requested &&
+            latency_legal_all()) begin
+          ecc_update_open <= 1'b0;
+          u_model.set_host_ecc(apb_if.pwdata[4] ? hbm3_model_pkg::HOST_ECC_ON :
+                                                  hbm3_model_pkg::HOST_ECC_OFF);
+        end
+        if (apb_if.paddr == APB_ADDR_BITS'(REG_UPDATE) && apb_if.pwdata[c] &&
+            latency_legal(c)) begin
+          ecc_update_open <= 1'b1;
+          ecc_busy_seen <= 1'b0;
+          u_model.request_host_ecc(ctrl_ecc_en ? hbm3_model_pkg::HOST_ECC_ON :
+                                                 hbm3_model_pkg::HOST_ECC_OFF);
+        end
+      end else if (apb_done && !apb_if.pwrite && apb_if.paddr == APB_ADDR_BITS'(REG_STATUS)) begin
+        if (apb_if.prdata[STATUS_UPDATE_BUSY_SHIFT+c]) begin
+          ecc_busy_seen <= 1'b1;
+        end else if (ecc_update_open && ecc_busy_seen) begin
+          ecc_update_open <= 1'b0;
+          u_model.commit_host_ecc();
+        end
+      end
+    end
 
     initial channels[c] = u_proxy.make();
   end
