@@ -293,6 +293,7 @@ module tb_hbmc
   `include "tests/test_basic.svh"
   `include "tests/test_ordering.svh"
   `include "tests/test_ecc.svh"
+  `include "tests/test_ecc_update.svh"
   `include "tests/test_exclusive.svh"
   `include "tests/test_datapath.svh"
   `include "tests/test_reset.svh"
