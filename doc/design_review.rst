@@ -955,7 +955,7 @@ chain of 12 UI selects ahead of an 8-bit count.
      - ``chw_wdp`` line 218 with ECC_EN. Lines written with host ECC off carry zero check symbols. An update that turns ECC_EN on makes every later read of such a line decode a word that is not a codeword. About 13% of them (34 x 255 of the 65,535 nonzero syndromes) look like a single failed pin, so they are returned OKAY with one symbol changed, and the rest are returned poisoned. Only lines whose data encode to zero check symbols, such as the zero line of the fill, read back right.
      - low
      - A rule of the register document: an update that turns ECC_EN on must be followed by a rewrite of every line in use before it is read. The RTL is unchanged.
-     - none (a rule of the documents)
+     - ``top_ecc_update_on_small`` follows the rule and reads every line back with no ECC event
    * - Z4
      - ``chw_rdp`` lines 45 and 180 to 194, ``chw_wdp`` lines 34 and 182 to 193. The read enables follow RL only from 2 to 65 (64 and 65 only for some column slots), and the write lanes follow WL only from 3 to 33. MR2 and MR1 take any value and a commit takes it unchecked. With RL 0, 1 or above 65 no read enable rises, the tag queue never pops and ``rdp_busy`` stays high, so the read never answers and the next update waits in LANE_MOD for ever. With WL below 3 write data never reaches the pins. Only the data-path checkers' assertions catch it, in simulation.
      - low

@@ -19,10 +19,16 @@ HBM3 channel model (``dv/models``)
    ledger per SID with the REFpb rounds. It stores data, applies write DBIac and
    drives reads with DBIac and its state resets, and checks write DPAR. It
    checks the ECC pins of every write burst as driven against its own
-   RS(34,32) encoder of the DQ message after DBI decode, or against zero when
-   the testbench saw ECC_EN low in the CTRL write that started
-   initialization. With host ECC on, writes to the reserved training row
-   carry the deskew pattern and are left out. It can
+   RS(34,32) encoder of the DQ message after DBI decode, or against zero while
+   host ECC is off. The testbench passes each channel the ECC_EN of the CTRL
+   write that starts initialization and the ECC_EN that each UPDATE request
+   copies for it. The commit of an update is seen at the ports only as
+   UPDATE_BUSY low in a STATUS read, and the documents leave the mode of a
+   write that meets the commit free, so a write commanded between the
+   request and that read may carry the old or the new mode. Once a burst
+   shows the new mode, a later one in the old mode is a violation. With host
+   ECC on, writes to the reserved training row carry the deskew pattern and
+   are left out. It can
    inject failed pins, SEV codes, DPAR and DBI errors on reads, WDQS skew seen
    on DERR, and a separate read and write eye per deskew group. The phase
    detector behind DERR can repeat every CK, with Late codes for half a CK
@@ -104,7 +110,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC on and off, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
+     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
@@ -322,7 +328,13 @@ The ECC pin check can fail too. Copies of the channel model that swapped the
 two check symbols of one write burst, or flipped one ECC0 bit of one burst,
 only as the check sees them, failed ``top_random_small`` and
 ``top_ecc_off_small`` with one ``V_WR_ECC`` violation each, while their read
-backs compared the same bytes as without the fault.
+backs compared the same bytes as without the fault. A copy of the testbench
+that hands a channel the ECC_EN standing at the commit, not the one copied at
+the request, failed ``top_ecc_update_busy_small`` with 857 ``V_WR_ECC``
+violations. In the four ``top_ecc_update_*`` tests no write in the new mode
+was commanded between a commit and the STATUS read that showed it, so the
+change of mode inside that window is exercised only by the channel model's
+case ``model_data_wr_ecc_update``.
 
 Assertions
 ----------
@@ -1718,6 +1730,10 @@ while the refresh ledger of some PC holds a partly done round.
        ``latency_init_rl63_wl31``, ``update_shadow_write_busy``
      - the register writes of the tests ``top_latency_range_*`` and
        ``top_update_copy_small``
+   * - host ECC switched by updates
+     - ``ecc_update_off_traffic``, ``ecc_update_on_rewrite``,
+       ``ecc_write_update_busy``, ``ecc_update_one_channel``
+     - the tests ``top_ecc_update_*``
 
 The tests ``top_points_*`` (``dv/tb/tests/test_points.svh``) reach the
 points that the other tests left unhit. They run in the small build, with
