@@ -287,11 +287,6 @@ a test, a probe, or a review of the design or of its tests.
   dropped or added by the PHY shifts the framing for good, and a dropped
   burst can hold reconfiguration (design review, row Z5). The channel model
   cannot inject such a fault.
-- `top_update_copy_small` fails (marked xfail). The channel models take
-  the host ECC mode only from initialization, so the testbench stops the
-  test at its second update, which turns ECC_EN off, and the model flags
-  the writes after it. The test's first update, the one it checks against
-  the copy rule, passes.
 - ECC_CORR counts fewer events than bursts under streaming reads with a
   failed pin, because two reports in one cycle are merged (design review,
   row Z6).
