@@ -870,7 +870,7 @@ a legal outcome. These runs passed:
      - Port 0, a FIXED write of four 8 B beats at 0xCD. Beat 0 writes 0x7B to byte 0xCE and merges into an open entry of line 0xC0, which is picked before beat 1 arrives, so beats 1 to 3 go to a new entry that waits for it. Beat 2 writes 0xCB to byte 0xCE. Two reads of the line, accepted 10 and 13 cycles before the burst's AW and still queued, issue between the two WRs and return 0x7B. The reference model takes only the last beat of a FIXED write as its data, expects 0x14 or 0xCB and fails the test.
      - none in the RTL, low in the testbench
      - No RTL change. Each beat is a line insert of its own, and the interface's table lets a read that meets a write return the old or the new bytes of each line, so a read ordered between two beats may return the earlier beat. The reference model now accepts, byte by byte, the old value or the value of any beat of an overlapping write that is newer than its snapshot, and the interface document states the rule for FIXED bursts below its ordering table. With the read data changed to 7C at byte 0xCE the model still fails the test.
-     - ``top_review_collide_fixed_small`` (seed 1, 600 bursts), which now passes. Seeds 2 and 4 fail on the case of row Y8.
+     - ``top_review_collide_fixed_small`` (seed 1, 600 bursts), which now passes. Seeds 2 and 4 pass since row Y8 was closed.
    * - Y2
      - Write beats in every cycle and an RMW fill in every cycle on one port. Fills take the write-buffer port first, so W writes queue behind them, and the port queue holds four entries.
      - high, if reachable
@@ -915,11 +915,12 @@ register block and reconfiguration, training, the read and write data paths
 with their queues, and the two top modules. We looked for hangs, data faults,
 races between units, reset values, counters that can wrap and long
 combinational paths, and did not repeat the cases of rows Y1 to Y8 or earlier.
-The RTL was not changed, because the release layout and its equivalence proofs
-were made on it, so every fix below is a proposal. A case that software can
-drive through the ports within the device's rules has a top-level test of the
-small build, which fails on this RTL and is marked xfail. The rows say why the
-others have none.
+The RTL was not changed at the time, because the release layout and its
+equivalence proofs were made on it, so the fixes were written as proposals. A
+case that software can drive through the ports within the device's rules has a
+top-level test of the small build, which failed on that RTL and was marked
+xfail. The rows say why the others have none. Rows Z1, Z2 and Z4 were fixed in
+the RTL later, and their Fix column says how.
 
 Every counter in these units saturates or is bounded by its use (idle time,
 minimum stay, tXP and tXS, tRAASRF, a window's elapsed time, DERR samples, the
@@ -943,23 +944,23 @@ chain of 12 UI selects ahead of an 8-bit count.
    * - Z1
      - ``chw_recfg_arfm`` line 51. The active ARFM level follows the LEVEL register in every cycle from INIT_REQ until INIT_DONE, while each lane writes MR8 from it early in its MRS sequence. Small build, device RFM and ARFM bits set, level 0 lax (IMT 32, MMT 96) and levels 1 to 3 strict (IMT 4, MMT 12). Software writes LEVEL 3, sets INIT_REQ with the fill on, and writes LEVEL 0 without REQ after MR8 has gone out with level 3 and before INIT_DONE. The device stays on level 3 and the controller runs on the level-0 thresholds. 64 reads that alternate two rows of bank 5 then get no RFM, RAA of bank 5 reaches 28, and the channel model reports 140 ACT at or above RAAMMT. With the LEVEL write left out the same run sends 64 RFM on PC0 and passes. The window is about 25 cycles without the fill or training at initialization, and the whole fill or training with them. A write of DEV_ARFM in the window does the same.
      - medium
-     - Open. Proposed: take the level once, in the cycle INIT_REQ is first seen, and treat a later LEVEL write like one after initialization.
-     - ``top_review2_init_level_small`` (xfail)
+     - Fixed. ``chw_recfg`` passes INIT_REQ to the ARFM coordinator for its first cycle only, so the level used by initialization is taken in the cycle INIT_REQ is accepted. A later LEVEL or DEV_ARFM write changes no channel and takes effect only through an ARFM request, as after initialization. The register document says so.
+     - ``top_review2_init_level_small``, ``recfg_init``, ``top_arfm_retarget_small``, ``top_raa_rfm_*_small``
    * - Z2
      - ``chw_recfg_lane`` lines 155 to 169, 391 to 392 and 454 to 458. A commit takes the shadow timing set and ECC_EN as they stand at the commit, and the reopen wait compares the shadow at the end of the PREab step, so any shadow write between the UPDATE request and the commit joins the running update. The register document says that the request copies the set. Small build, an UPDATE of channel 0 that rewrites MR15, then T_RCDRD = 10 written while UPDATE_BUSY is set, as software does when it prepares the next set. The commit takes 10 against the device's 20, and the channel model reports five RD 1 to 9 CK early (the first at T993, earliest legal T1002). In the large build a set prepared for another channel leaks into the running update the same way.
      - medium
-     - Open. Proposed: copy the set and ECC_EN into the lane when it leaves LANE_BLOCK for an update, and compare the reopen wait against that copy. The other way out is a rule in the register document that the shadow set and ECC_EN are written only while every UPDATE_BUSY bit is low, and the test then goes.
-     - ``top_review2_shadow_race_small`` (xfail)
+     - Fixed. Each lane keeps a pending set, loaded from the shadow timing set, ECC_EN and its MR shadows in the cycle an UPDATE request reaches it, and a current set, loaded from the pending set when the update leaves LANE_BLOCK and from the shadows at INIT_REQ. The MR targets, the reopen wait and the commit read only the current set, so a request made while an update runs keeps its own copy for the next update. RL, WL, the auto-precharge values, T_POWER_UP and the MR8 bits of the lane are not copied. The register and specification documents give the rule.
+     - ``top_review2_shadow_race_small``, ``recfg_update_copy``, ``recfg_update``, ``top_train_update_race_small``, ``top_pwr_sr_update_small``; ``a_pending_copy``, ``a_init_copy``, ``a_current_copy_held``, ``a_commit_from_copy`` in the lane checker
    * - Z3
      - ``chw_wdp`` line 218 with ECC_EN. Lines written with host ECC off carry zero check symbols. An update that turns ECC_EN on makes every later read of such a line decode a word that is not a codeword. About 13% of them (34 x 255 of the 65,535 nonzero syndromes) look like a single failed pin, so they are returned OKAY with one symbol changed, and the rest are returned poisoned. Only lines whose data encode to zero check symbols, such as the zero line of the fill, read back right.
      - low
-     - Open. Proposed: the register and interface documents say that ECC_EN changes only at initialization, or that an update which turns it on must be followed by a rewrite of every line in use.
-     - none (a rule of the documents)
+     - A rule of the register document: an update that turns ECC_EN on must be followed by a rewrite of every line in use before it is read. The RTL is unchanged.
+     - ``top_ecc_update_on_small`` follows the rule and reads every line back with no ECC event
    * - Z4
      - ``chw_rdp`` lines 45 and 180 to 194, ``chw_wdp`` lines 34 and 182 to 193. The read enables follow RL only from 2 to 65 (64 and 65 only for some column slots), and the write lanes follow WL only from 3 to 33. MR2 and MR1 take any value and a commit takes it unchecked. With RL 0, 1 or above 65 no read enable rises, the tag queue never pops and ``rdp_busy`` stays high, so the read never answers and the next update waits in LANE_MOD for ever. With WL below 3 write data never reaches the pins. Only the data-path checkers' assertions catch it, in simulation.
      - low
-     - Open. Proposed: give the range (RL 4 to 63, WL 4 to 31) in the register document and refuse an update or initialization whose MR1 or MR2 is outside it, logged in class 9 like an illegal map.
-     - ``a_read_latency_range`` and ``a_write_latency_range`` in the data-path checkers, in simulation only. No test, because the values are outside the device's range
+     - Fixed. The register document gives the range (RL 4 to 63 in MR2, WL 4 to 31 in MR1). A write that sets INIT_REQ while a channel's MR1 or MR2 shadow is outside it is dropped, and a write of UPDATE starts no channel whose shadows are outside it. Both are logged in class 9 with detail 3 and the channel as source. The shadows are compared as they stand in the cycle of the write.
+     - ``a_init_req_latency`` and ``a_update_req_latency`` in the register checker, ``a_mrs_read_latency``, ``a_mrs_write_latency`` and ``a_busy_from_request`` in the lane checker, and ``a_read_latency_range`` and ``a_write_latency_range`` in the data-path checkers. A probe run on the small build, not kept, saw both refusals and their events. The top-level tests are written separately from the register document
    * - Z5
      - ``chw_rd_capture`` lines 86 to 109. Bursts are framed by counting valid CK lanes in pairs, and nothing ties a burst start to the read enable that asked for it. One valid lane dropped or added by the PHY shifts the pairing for good, and with ECC on about 13% of the misframed bursts then pass as correctable and are returned OKAY. A whole burst dropped or added shifts the tags instead, so every later burst decodes cleanly and goes to the ROB row, fill or training read of its neighbour, and the last tag is never popped, which holds ``rdp_busy`` high and stops the next update.
      - low (it needs a PHY fault)
@@ -985,3 +986,98 @@ chain of 12 UI selects ahead of an 8-bit count.
      - high, if reachable
      - Safe. At the start of a cycle the queue holds at most the grants of the ten cycles before, two and one in turn, so 15. The cycle pops the oldest before it adds at most two, so the queue peaks at 16. A probe that streamed 512 write bursts on PC0 at WL 31 and RL 40 peaked at 14.
      - ``a_no_overflow`` of the queue checker; probe run, not kept
+
+Review of the request copies and the latency check
+--------------------------------------------------
+
+The change to reconfiguration and the register block was reviewed in the same
+way on revision cfbf01e: initialization takes its ARFM level in the INIT_REQ
+cycle only, each lane works from a pending and a current copy of the shadows,
+and INIT_REQ and UPDATE are refused with RL or WL out of range. We read the
+requirements, the register document, the specification's reconfiguration
+section and the RTL of ``chw_recfg``, ``chw_recfg_lane``, ``chw_recfg_arfm``,
+``chw_csr`` and their checkers, and worked the cases below cycle by cycle. A
+fault that software can reach in the small build has a top-level test there,
+which failed on the RTL we read. Rows R3-1 and R3-2 were then fixed in the
+RTL as their rows say, and their tests pass.
+
+We ran ``top_review3_merge_hold_small`` and ``top_review3_refused_ctrl_small``
+(both fail as rows R3-1 and R3-2 say), ``top_review2_shadow_race_small``
+(passed), two probes on the register unit's bench in both builds (not kept)
+and the unit synthesis of ``chw_recfg`` and ``chw_csr``. No large-build
+top-level test and no synthesis of a whole build were run. Note that the lane
+checker does not assert that an update start loads the pending set
+(``a_current_copy_held`` only ties a change of the current set to a load).
+``recfg_update_copy`` changes the shadows in the cycle after each request, so
+by our reading a start that loaded the shadows instead would fail it, but that
+fault was not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Small build. Software requests an update of channel 0 with MR15 at 0x11 just after a REFab, writes MR15 0x22 and requests again 9 cycles later. The first update waits in LANE_HOLD for the running tRFCab, and its first PREab goes out 396 CK after the REFab, so it had not started to quiesce the channel when the second request came. The register document merges the two and uses only the later copy. The lane took the first copy when it left LANE_BLOCK, two cycles after the request, so it runs two updates (MR15=17, then MR15=34, and four PREab instead of two). A request in the cycle the lane leaves LANE_BLOCK is kept the same way.
+     - low
+     - Fixed. The lane now takes the current set and clears its kept request when it leaves LANE_HOLD for LANE_QUIESCE, as the register document says, and ``a_update_copy`` and ``a_update_start_quiesces`` in its checker tie the copy to that step.
+     - ``top_review3_merge_hold_small``
+   * - R3-2
+     - Small build, after reset. MR2 of channel 0 holds 64, and software writes CTRL with INIT_REQ and FILL_EN set and ECC_EN clear. The register document says that the write is dropped, so CTRL should keep its reset value 0x10. It reads 0x02, because ``chw_csr`` gates only the INIT_REQ bit with the range check. Software that corrects MR2 and then sets INIT_REQ by a read-modify-write of CTRL initializes with the fill on and host ECC off.
+     - low
+     - Fixed. The range check now gates the whole CTRL write.
+     - ``top_review3_refused_ctrl_small``
+   * - R3-3
+     - Large build, the map of every port illegal, and two UPDATE writes back to back. The second request re-arms the ports that the check has not yet visited for the first, so each of them is reported once for both requests. A probe on the register bench counted 10 events in class 9, where one report per illegal port and request gives 16, and then 8 for a third write alone. The small build visits both ports within two cycles of a write, before the next write can complete, and counted 4 of 4. The map check is older than this change.
+     - low
+     - Open. Proposed: keep a second armed mask while ports of an earlier request are still armed, or state in the register document that requests within one visit of the ports share their reports.
+     - none (probe, not kept; the small build cannot reach it)
+   * - R3-4
+     - An UPDATE of channel 0 in the cycle its running update commits, and one in the cycle after.
+     - high, if reachable
+     - Safe. In the commit cycle the request sets the kept flag and loads the pending set while UPDATE_BUSY is still high, so the lane leaves LANE_NORMAL again in the next cycle and runs a second update from the new copy. A request one cycle later finds LANE_NORMAL and starts a new update. Its write completed one cycle before, and a STATUS read forms its word two cycles after the write at the earliest, so no read sees UPDATE_BUSY low in between.
+     - ``recfg_update_copy``; ``a_pending_copy``, ``a_busy_from_request``
+   * - R3-5
+     - An UPDATE in the same cycle as INIT_REQ, and one before INIT_DONE.
+     - medium, if reachable
+     - Safe. CTRL and UPDATE are different words, and APB writes complete at most every third cycle, so the lanes never see both requests in one cycle. A request after INIT_REQ loads the pending set and waits, because a lane whose ports are not yet open goes to LANE_FILL first, and the update runs after the fill from its own copy. A request before INIT_REQ waits the same way and then commits the shadows of its own write, older than those INIT_REQ took, as the copy rule gives. While INIT_REQ is refused it waits with UPDATE_BUSY set.
+     - by construction
+   * - R3-6
+     - An ARFM request during initialization, and one during an update.
+     - medium, if reachable
+     - Safe. The coordinator keeps the request until INIT_DONE, and initialization took its level in the first INIT_REQ cycle, so nothing reaches MR8 before INIT_DONE. A lane in an update finishes it, and the change starts in its next LANE_NORMAL cycle, ahead of a kept update. ARFM and training MR8 writes build MR8 from the current set, so the shadows of a kept update do not leak into them.
+     - ``top_review2_init_level_small``, ``top_arfm_retarget_*``, ``recfg_arfm_busy``
+   * - R3-7
+     - An INIT_REQ refused for latency, and repeated after MR2 is corrected.
+     - medium, if reachable
+     - Safe apart from row R3-2. The refused write leaves INIT_REQ low, so ``init_seen_q`` in ``chw_recfg`` stays low and the repeated write gives the first INIT_REQ cycle. That cycle copies the shadows and takes the ARFM level as they then stand. Each write arms the map check and logs its own latency and ARFM level events.
+     - ``top_latency_range_init_*`` (five refusals, then initialization)
+   * - R3-8
+     - A reset in mid-update, between the copy and the commit.
+     - medium, if reachable
+     - Safe. Both sets, the kept flag and the register block share the synchronized reset, so no copy outlives it, and the next INIT_REQ loads the current set. The checker's unreset flops sample the reset values during the reset, which spans at least two edges.
+     - ``recfg_reset_mid_mrs``, ``top_reset_*``
+   * - R3-9
+     - ECC_EN and the MR8 bits in the copies.
+     - medium, if reachable
+     - Safe. ECC_EN reaches the data paths only through a commit, which takes it from the current set, or in the INIT_REQ cycle from the shadow that the same cycle copies. Both sets hold the MR8 ARFM and WDQS2CK bits at zero, and every MR8 target replaces them with the lane's level and WDQS2CK. The other MR8 bits of an ARFM or training write come from the current set, which matches the device.
+     - ``recfg_update_copy`` (ECC_EN of each request), ``a_commit_from_copy``
+   * - R3-10
+     - INIT_REQ while DEV_ARFM is 0, LEVEL is 1 and MR2 of the last channel is 64, so an ARFM level refusal and a latency refusal meet, with a map report of an earlier write beside them.
+     - low, if reachable
+     - Safe. Both events of one write leave their flops in the cycle after its access cycle, in slots 0 and 2 plus the channel of the class 9 log, and a map report (slot 1) comes 3 to 12 cycles after its own write, so it can meet them only from an earlier one and still ranks between them. A probe on the register bench read 2 in ERR_COUNT9 and 0x00000001 in ERR_LAST9 in both builds, as the register document gives.
+     - probe, not kept; ``top_latency_range_*``
+   * - R3-11
+     - UPDATE_BUSY against the copies: a STATUS read right after the UPDATE write, and a shadow write right after a read of 0.
+     - medium, if reachable
+     - Safe. The write completes at the end of access cycle A, the lane loads the pending set and the kept flag at the end of A + 1, and UPDATE_BUSY is high from A + 2, where the first read after the write forms its word. The bit falls in the cycle after the commit, together with the committed set, so a shadow write after a read of 0 waits for the next request.
+     - ``a_busy_from_request``; ``recfg_update_copy``; ``top_review2_shadow_race_small``
+   * - R3-12
+     - The new compare and multiplexer paths against 2,083 ps.
+     - medium, if reachable
+     - Met in the unit runs at the slow corner. ``chw_recfg`` (four channels, 17,205 cells) meets with 26 ps by the layout estimate, against 70 ps in the verification document's earlier table. Its worst path is still ``pack_recfg_mrs_grant`` to ``timing_q``, 8 cells after the port buffer. The new enable of the current set runs 18 cells from the same grant through the next state to 344 flops per lane and has 191 ps before repair. ``chw_csr`` meets with 46 ps on its read multiplexer, and none of the flops behind the range compare is among its 20 worst endpoints, which start at 411 ps before repair. By our count the compare is 2 levels per field and the INIT_REQ gate and the lowest-channel pick add 3 to 4. The grant's real arrival from the slot packer was not timed, and the README's known issue on grant inputs at 800 ps applies to the new path as well.
+     - ``make synth-units`` (the two units only)

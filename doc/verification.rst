@@ -17,7 +17,18 @@ HBM3 channel model (``dv/models``)
    time in halves, and checks bank state, every timer of :doc:`interface`, the
    Table 32 pairings, CA parity (driving AERR), RAA per bank, and the refresh
    ledger per SID with the REFpb rounds. It stores data, applies write DBIac and
-   drives reads with DBIac and its state resets, and checks write DPAR. It can
+   drives reads with DBIac and its state resets, and checks write DPAR. It
+   checks the ECC pins of every write burst as driven against its own
+   RS(34,32) encoder of the DQ message after DBI decode, or against zero while
+   host ECC is off. The testbench passes each channel the ECC_EN of the CTRL
+   write that starts initialization and the ECC_EN that each UPDATE request
+   copies for it. The commit of an update is seen at the ports only as
+   UPDATE_BUSY low in a STATUS read, and the documents leave the mode of a
+   write that meets the commit free, so a write commanded between the
+   request and that read may carry the old or the new mode. Once a burst
+   shows the new mode, a later one in the old mode is a violation. With host
+   ECC on, writes to the reserved training row carry the deskew pattern and
+   are left out. It can
    inject failed pins, SEV codes, DPAR and DBI errors on reads, WDQS skew seen
    on DERR, and a separate read and write eye per deskew group. The phase
    detector behind DERR can repeat every CK, with Late codes for half a CK
@@ -43,7 +54,11 @@ Reference model (``dv/tb``)
    A read must return, byte by byte, a value that some write allowed by the
    ordering rules of :doc:`interface` could have left; a read after the BRESP
    of a write must see that write or newer. It also predicts exclusive
-   outcomes, DECERR, SLVERR with RUSER, and per-ID order.
+   outcomes, DECERR, SLVERR with RUSER, and per-ID order. Its exclusive
+   rules cover every burst shape. The tests ``top_exclusive_fixed_small``,
+   ``top_exclusive_wrap_small``, ``top_exclusive_narrow_small``,
+   ``top_exclusive_length_small``, ``top_exclusive_partial_small`` and
+   ``top_exclusive_failed_small`` drive one shape or outcome each.
 
 Ordering models (``dv/murphi``, ``make model``)
    ``ordering_messages.m`` models one PC at message level: two host writes with
@@ -74,7 +89,7 @@ Test levels
      - What it covers
    * - ``model.list``
      - channel model alone
-     - every rule broken once on purpose, expecting exactly that violation; legal sequences expecting none
+     - every rule broken once on purpose, expecting exactly that violation; legal sequences expecting none; the testbench's RS encoder and syndrome check against reedsolo
    * - ``axi.list``
      - ``chw_axi_port``
      - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, initialization fill, reset in traffic, random traffic
@@ -89,13 +104,13 @@ Test levels
      - every single-pin error and 600 double errors against reedsolo, WL and RL placement at many values, DBIac and its resets, DPAR, completion-FIFO pressure, RMW routing
    * - ``refresh.list``
      - ``chw_refresh``, ``chw_recfg``
-     - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, tREFI cuts from the longest value to 600 CK and updates at the highest debt in each mode, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up and its end under traffic after a wake payment, RAA relief without RFM that holds no bank while no REFab can be paid, initialization, updates, ARFM change, the training race, reset in an MRS sequence
+     - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, tREFI cuts from the longest value to 600 CK and updates at the highest debt in each mode, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up and its end under traffic after a wake payment, RAA relief without RFM that holds no bank while no REFab can be paid, initialization, updates, update requests made while an update runs or waits, ARFM change, the training race, reset in an MRS sequence
    * - ``csr.list``
      - ``chw_csr``
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
+     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
@@ -113,7 +128,7 @@ Test levels
      - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, a conflicting read under urgent REFpb against a bound computed from the registers, resets in each
    * - ``review.list``
      - ``chw_hbmc``
-     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW)
+     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW), MR1 and MR2 out of range at INIT_REQ and UPDATE, initialization at the edge latencies, shadow writes while an update runs, a second update request while the first waits for a running refresh, and CTRL after a refused INIT_REQ
 
 Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
@@ -307,8 +322,19 @@ so these tests compare no read data. The count of bytes compared that a test
 prints includes bytes without an expected value. After a reset the model
 forgets memory, because the DRAM is reset too, so a read of a line not written
 since is not compared. A test passes with bursts still open unless it waits for
-them itself. At the top level the ECC check symbols on the pins are checked
-only through the read back, not against the code itself.
+them itself.
+
+The ECC pin check can fail too. Copies of the channel model that swapped the
+two check symbols of one write burst, or flipped one ECC0 bit of one burst,
+only as the check sees them, failed ``top_random_small`` and
+``top_ecc_off_small`` with one ``V_WR_ECC`` violation each, while their read
+backs compared the same bytes as without the fault. A copy of the testbench
+that hands a channel the ECC_EN standing at the commit, not the one copied at
+the request, failed ``top_ecc_update_busy_small`` with 857 ``V_WR_ECC``
+violations. In the four ``top_ecc_update_*`` tests no write in the new mode
+was commanded between a commit and the STATUS read that showed it, so the
+change of mode inside that window is exercised only by the channel model's
+case ``model_data_wr_ecc_update``.
 
 Assertions
 ----------
@@ -1813,6 +1839,16 @@ while the refresh ledger of some PC holds a partly done round.
      - ``hazard_read_after_write``, ``hazard_write_after_write`` (merge),
        ``hazard_partial_write`` (RMW)
      - AXI master with the reference model
+   * - latency range and update copy
+     - ``latency_refused_init``, ``latency_refused_update``,
+       ``latency_refused_update_mixed``, ``latency_init_rl4_wl4``,
+       ``latency_init_rl63_wl31``, ``update_shadow_write_busy``
+     - the register writes of the tests ``top_latency_range_*`` and
+       ``top_update_copy_small``
+   * - host ECC switched by updates
+     - ``ecc_update_off_traffic``, ``ecc_update_on_rewrite``,
+       ``ecc_write_update_busy``, ``ecc_update_one_channel``
+     - the tests ``top_ecc_update_*``
 
 The tests ``top_points_*`` (``dv/tb/tests/test_points.svh``) reach the
 points that the other tests left unhit. They run in the small build, with

@@ -62,6 +62,11 @@ task automatic run_named_test(string name);
     "rmw_nofill": test_rmw_nofill();
     "poison_partial": test_poison_partial();
     "ecc_pins": test_ecc_pins();
+    "ecc_off": test_ecc_off();
+    "ecc_update_off": test_ecc_update_off();
+    "ecc_update_on": test_ecc_update_on();
+    "ecc_update_busy": test_ecc_update_busy();
+    "ecc_update_channel": test_ecc_update_channel();
     "exclusive": test_exclusive();
     "turnaround": test_turnaround();
     "dpar_dbi": test_dpar_dbi();
@@ -156,6 +161,11 @@ task automatic run_named_test(string name);
     "batch_hold": test_batch(0);
     "batch_stop": test_batch(1);
     "long_burst": test_long_burst();
+    "latency_range_init": test_latency_range_init();
+    "latency_range_update": test_latency_range_update();
+    "update_copy": test_update_copy();
+    "review3_merge_hold": test_review3_merge_hold();
+    "review3_refused_ctrl": test_review3_refused_ctrl();
     default: run_review2_test(name);
   endcase
 endtask
@@ -331,8 +341,6 @@ endtask
 // Commits a timing set and the MR shadows to one channel and waits for the
 // update to finish; traffic may keep running meanwhile
 task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
-  bit [31:0] value;
-  int waited;
   write_timing_set(t);
   apb.write(reg_mr(channel, 0), mr0);
   apb.write(reg_mr(channel, 1), t.wl);
@@ -341,6 +349,14 @@ task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
   apb.write(reg_mr(channel, 4), t.ap_ras);
   apb.write(reg_mr(channel, 6), t.ap_rtp);
   apb.write(REG_UPDATE, 32'(1) << channel);
+  finish_update(channel, t);
+endtask
+
+// Waits for the update of one channel to end and hands its timing set to the
+// channel model
+task automatic finish_update(int channel, timing_t t);
+  bit [31:0] value;
+  int waited;
   repeat (4) @(posedge clk);
 
   // The controller keeps the old set until its commit, so the channel model

@@ -5,6 +5,7 @@ module tb_hbm3_model #(
 
   import chw_pkg::*;
   import hbm3_model_pkg::*;
+  import rs_check_pkg::*;
   import tb_hbm3_frames_pkg::*;
 
   localparam longint RESET_FRAMES = 4;
@@ -1070,8 +1071,125 @@ module tb_hbm3_model #(
         run_out();
         if (u_model.backdoor_read(0, 0, 1, 0).data !== data) fail("DBI decode stored wrong data");
       end
+      "wr_ecc": begin
+        logic [15:0] good;
+        logic [15:0] swapped;
+        logic [15:0] flipped;
+        logic [255:0] other = random_burst();
+        expect_kind(V_WR_ECC, 2);
+        u_model.set_host_ecc(HOST_ECC_ON);
+        u_model.set_train_row(1, 1'b1, 7);
+        frames.mrs(b, 0, 8'h02);
+        frames.act(b + 20, 0, 0, 1);
+        frames.act(b + 23, 1, 0, 7);
+        good = rs_check::encode(data);
+        frames.wr(b + 40, 0, 0, 0, data, good);
+
+        // ECC0 and ECC1 exchanged, then one bit of ECC1 in UI 5
+        swapped = rs_check::encode(other);
+        for (int ui = 0; ui < BURST_UI; ui++) swapped[2*ui+:2] = {swapped[2*ui], swapped[2*ui+1]};
+        if (swapped == rs_check::encode(other)) swapped[0] ^= 1'b1;
+        frames.wr(b + 44, 0, 0, 1, other, swapped);
+        flipped = good;
+        flipped[11] ^= 1'b1;
+        frames.wr(b + 48, 0, 0, 2, data, flipped);
+
+        // The training row carries a pattern of its own on the ECC pins
+        frames.wr(b + 42, 1, 0, 0, data, 16'h5A5A);
+        run_out();
+        if (u_model.backdoor_read(0, 0, 1, 0).ecc !== good) fail("ECC pins stored wrong");
+      end
+      "wr_ecc_off": begin
+        expect_kind(V_WR_ECC, 2);
+        u_model.set_host_ecc(HOST_ECC_OFF);
+        u_model.set_train_row(0, 1'b1, 1);
+        frames.act(b + 20, 0, 0, 1);
+        frames.act(b + 23, 0, 4, 2);
+        frames.wr(b + 40, 0, 0, 0, data, '0);
+        frames.wr(b + 44, 0, 0, 1, data, 16'h0100);
+        frames.wr(b + 48, 0, 4, 0, data, rs_check::encode(data) | 16'h0001);
+        run_out();
+      end
+      "wr_ecc_update": begin
+        logic [255:0] other = random_burst();
+        expect_kind(V_WR_ECC, 2);
+        u_model.set_host_ecc(HOST_ECC_ON);
+        u_model.request_host_ecc(HOST_ECC_OFF);
+        frames.act(b + 20, 0, 0, 1);
+
+        // Code, then zero, then code again after the change was seen
+        frames.wr(b + 40, 0, 0, 0, data, rs_check::encode(data));
+        frames.wr(b + 44, 0, 0, 1, other, '0);
+        frames.wr(b + 48, 0, 0, 2, data, rs_check::encode(data));
+
+        // After the commit only zero passes
+        frames.wr(b + 70, 0, 0, 3, other, '0);
+        frames.wr(b + 74, 0, 0, 4, other, rs_check::encode(other));
+        run_to_ck(b + 60);
+        u_model.commit_host_ecc();
+        run_out();
+      end
       default: $fatal(1, "unknown data rule %s", rule);
     endcase
+  endtask
+
+  // The testbench's RS encoder and syndrome check against the reedsolo vectors
+  task automatic case_rs_vectors();
+    string path;
+    string line;
+    int file;
+    int status;
+    int position;
+    int count[3];
+    logic [8*RS_SYMBOLS-1:0] received;
+    logic [8*DQ_BITS-1:0] message;
+    logic [BURST_UI-1:0][DQ_BITS-1:0] dq;
+    logic [BURST_UI-1:0][ECC_BITS-1:0] ecc;
+    logic [7:0] magnitude;
+    rs_check::rs_result_e result;
+    if (!$value$plusargs("vectors=%s", path)) path = "dv/tests/cases/rs_vectors.txt";
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    count = '{0, 0, 0};
+    while ($fgets(line, file)) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %h %h", status, received, message) != 3) continue;
+
+      // Bit u of pin j's symbol is that pin in UI u
+      magnitude = '0;
+      for (int j = 0; j < RS_SYMBOLS; j++) begin
+        magnitude ^= received[8*j+:8];
+        for (int u = 0; u < BURST_UI; u++)
+        if (j < DQ_BITS) dq[u][j] = received[8*j+u];
+        else ecc[u][j-DQ_BITS] = received[8*j+u];
+      end
+      result = rs_check::classify(dq, ecc, position);
+      case (status)
+        0: begin
+          if (result != rs_check::RS_CLEAN)
+            fail($sformatf("clean vector %h: %s", received, result.name()));
+          if (rs_check::encode(dq) !== ecc)
+            fail($sformatf("clean vector %h: encoder gives %h", received, rs_check::encode(dq)));
+        end
+        1: begin
+          if (result != rs_check::RS_CORRECTABLE)
+            fail($sformatf("corrected vector %h: %s", received, result.name()));
+          else if (position < DQ_BITS) received[8*position+:8] ^= magnitude;
+          if (received[8*DQ_BITS-1:0] !== message)
+            fail($sformatf("corrected vector: message %h, reedsolo gives %h",
+                           received[8*DQ_BITS-1:0], message));
+        end
+        default: begin
+          if (result != rs_check::RS_UNCORRECTABLE)
+            fail($sformatf("uncorrectable vector %h: %s", received, result.name()));
+        end
+      endcase
+      count[status]++;
+    end
+    $fclose(file);
+    $display("rs_vectors: %0d clean, %0d corrected and %0d uncorrectable vectors", count[0],
+             count[1], count[2]);
+    if (count[0] == 0 || count[1] == 0 || count[2] == 0) fail("a kind of vector is missing");
   endtask
 
   // Read faults injected per burst; a burst takes the injections pending at
@@ -1462,6 +1580,7 @@ module tb_hbm3_model #(
       "deskew_read_stuck": case_deskew_read_stuck();
       "derr_wdqs": case_derr_wdqs();
       "storage_init": case_storage_init();
+      "rs_vectors": case_rs_vectors();
       "legal_small": case_legal_small();
       "legal_random": case_legal_random();
       "legal_self_refresh": case_legal_self_refresh();

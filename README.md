@@ -5,10 +5,12 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-This is release 1.0, on revision 05ebae8 of the RTL. Every feature of the
-requirements is built, each target that `make pnr` runs has passed on this
-RTL, and the known issues below, which list the targets it misses, hold no
-data corruption or hang.
+Every feature of the requirements is built. Revision 05ebae8 of the RTL
+passed every target that `make pnr` runs. The RTL has since changed in
+reconfiguration and the register block, to close two register races and
+to refuse read and write latencies that the data paths cannot follow
+(design review, rows Z1, Z2 and Z4), and those units are not yet laid out
+again, so this is not yet release 1.0.
 
 Each AXI burst is split into 64 B lines, queued per PC and scheduled
 first-ready first-come onto the row and column slots that the two PCs of a
@@ -73,9 +75,9 @@ and the reference model every response in all of them. A test name ending in
 | RAA counter per bank, ACT held at RAAMMT, RFM only where Table 37 says the device recognizes it, all four ARFM levels | `chw_refresh_raa`, `chw_refresh_pc` | `top_raa_rfm_*`, `top_grant_raammt_*`, `top_arfm_change_*` |
 | RAA relief by REFab on a device that ignores RFM, closing no row before its first column command | `chw_refresh_pc`, `chw_txq` | `top_relief_norfm_*`, `top_grant_raammt_norfm_rows_*`, `top_relief_batch_*` |
 | Initialization after the programmed power-up wait | `chw_recfg_lane` | `top_init_*`, `top_pwr_up_wait_*` |
-| Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set, RL and WL switched at the commit, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
+| Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set copied at the request, RL and WL switched at the commit and checked against the data paths' range, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
 | ARFM level change once RAA is zero everywhere, the same level on every channel, and a request during a change kept for the next | `chw_recfg_arfm` | `top_arfm_change_*`, `top_arfm_retarget_*` |
-| Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`) | `top_ecc_pins_*`, `top_poison_partial_*` |
+| Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned, switched on or off per channel by an update | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`) | `top_ecc_pins_*`, `top_ecc_off_*`, `top_poison_partial_*`, `top_ecc_update_*` |
 | Write DBIac with its own state, and read DBI decode that follows the device's state resets (MRS, write-to-read turnaround, SRX, RESET_n) | `chw_wdp`, `chw_rdp` | `top_turnaround_*`, `top_dbi_srx_*`, `top_points_dbi_reset_small`, `top_dbi_train_*` |
 | DPAR generated on writes and checked on reads, DERR logged | `chw_wdp`, `chw_rdp`, `chw_csr` | `top_dpar_dbi_*`, `top_points_dpar_write_small` |
 | APB4 registers with one wait state, shadow timing set, MR shadows, error counters and logs, sticky status with enables and one interrupt, C header `sw/chw_hbmc_regs.h` | `chw_csr` | `top_apb_*`, `top_dpar_dbi_*`, `top_review_apb_release_*` |
@@ -198,6 +200,10 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
+- In the large build, two requests that arm the address map check within one
+  visit of the ports share the reports of the ports not yet visited, so class
+  9 counts fewer map events than one per illegal port and request (design
+  review, row R3-3, found by a probe).
 - `top_perf_random_s2_small` fails (marked xfail): port 0 reaches 89.2% of
   the activate bound against the 90% target, port 1 91.0%. With the
   two-stage pick a request waits a cycle longer from insert to pick and P1
@@ -272,10 +278,18 @@ a test, a probe, or a review of the design or of its tests.
 - The controller has no tPPD timer. The HBM3 operations chapter lets two
   precharges go in one CK subject to tPPD and gives no value, so a device
   whose tPPD is longer than half a CK is not supported.
-- While initialization runs, the ARFM level follows the LEVEL field every
-  cycle until every channel is open, so a LEVEL write without REQ after the
-  initialization's MR8 would leave MR8 and the RAA thresholds apart until
-  the next ARFM change. This was found by reading the RTL and is not tested.
+- The testbench sees the commit of an update only as UPDATE_BUSY low in a
+  STATUS read, so the channel models accept either ECC mode on writes
+  commanded between the UPDATE request and that read. A controller that
+  changed the mode at the request instead of the commit would pass, and
+  `top_ecc_update_*` commanded no write in the new mode inside that window.
+- The read capture frames bursts by counting valid lanes, so a valid lane
+  dropped or added by the PHY shifts the framing for good, and a dropped
+  burst can hold reconfiguration (design review, row Z5). The channel model
+  cannot inject such a fault.
+- ECC_CORR counts fewer events than bursts under streaming reads with a
+  failed pin, because two reports in one cycle are merged (design review,
+  row Z6).
 - After a training read the DBI check of the first UI of the next host read
   is skipped, because the read DBI mirror is unknown there, so a real DBI
   fault on that one UI is not logged.
@@ -293,11 +307,6 @@ a test, a probe, or a review of the design or of its tests.
   read where the specification's rule gives 32 (34 and 32 against 24 at
   WR_LOW 8). The overshoot is about the depth of the issue window.
   `top_batch_hold_small` shows that writes are held below WR_HIGH.
-- `top_review_collide_fixed_excl_small` fails (marked xfail). The port
-  answers an exclusive FIXED burst of more than one beat as exclusive, while
-  the reference model takes it as a normal access. The interface document
-  does not say which bytes such a read reserves, so the model cannot follow
-  until that rule is written (design review, row Y8).
 - Across channels, the ARFM change's wait for RAA to reach zero everywhere is
   checked only by an assertion on the refresh units' own zero flags
   (`chw_recfg_arfm_checker`). Each channel model checks its own RAA at its
@@ -319,8 +328,6 @@ a test, a probe, or a review of the design or of its tests.
 - A test passes with bursts still open unless it waits for them itself,
   because the testbench's final pass step does not check that every port is
   idle.
-- At the top level the ECC check symbols on the pins are checked only by
-  reading the data back, not against the code itself.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
