@@ -11,12 +11,14 @@
 ../../../rtl/sva/chw_fifo_checker.sv
 ../../../rtl/sva/chw_ram_1r1w_checker.sv
 ../../../rtl/sva/chw_dp_queue_checker.sv
+../../../rtl/sva/chw_dp_ram_queue_checker.sv
 ../../../rtl/sva/chw_wdp_checker.sv
 ../../../rtl/sva/chw_rdp_checker.sv
 ../../../rtl/sva/chw_bank_timer_checker.sv
 ../../../rtl/sva/chw_chan_timer_checker.sv
 ../../../rtl/sva/chw_slot_pack_checker.sv
 ../../../rtl/sva/chw_refresh_checker.sv
+../../../rtl/sva/chw_refresh_raa_checker.sv
 ../../../rtl/sva/chw_recfg_checker.sv
 ../../../rtl/sva/chw_recfg_arfm_checker.sv
 ../../../rtl/sva/chw_train_checker.sv
