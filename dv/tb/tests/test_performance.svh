@@ -99,24 +99,95 @@ function automatic void row_candidate_report();
   end
 endfunction
 
-// Keeps every port's read queue full with 64 B reads from a generator
-task automatic measure_reads(bit sequential, int warmup, int window, output real lines_per_ck[],
-                             output real bus_use[]);
+// Writes random data to every line a run may read, ahead of its warm-up, so
+// that each read beat has an expected value and a wrong line or column shows
+task automatic preload_read_lines(longint unsigned targets[NUM_PORTS][$]);
+  int unclean;
+  int debt;
+  int waited;
+  foreach (masters[p]) begin
+    masters[p].set_backpressure(0, 100, 0, 0);
+    for (int n = 0; n < targets[p].size(); n++)
+      masters[p].submit(
+          make_burst(p, 1, n % 16, AXI_ADDR_BITS'(targets[p][n] << LINE_OFFSET_BITS), 0));
+  end
+  wait_idle(200_000, "preload of the read lines");
+
+  // The writes leave refresh postponed, which a start right after
+  // initialization does not have. The idle controller pays it before the
+  // warm-up, so that the window is charged no refresh of the preload.
+  debt = worst_debt_now();
+  waited = 0;
+  while (worst_debt_now() > 0 && waited < 50_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (worst_debt_now() > 0)
+    tb_fail($sformatf("refresh debt %0d after the preload and %0d idle cycles", worst_debt_now(),
+                      waited));
+
+  unclean = 0;
+  foreach (targets[p])
+    for (int n = 0; n < targets[p].size(); n++)
+      for (int h = 0; h < 2; h++)
+        if (model.half_state(p, 2 * targets[p][n] + h) != HALF_CLEAN) unclean++;
+  $display(
+      "tb_hbmc: preload of %0d lines per port ended at cycle %0d, refresh debt %0d paid in %0d cycles, %0d bursts left unknown",
+      targets[0].size(), cycle, debt, waited, unclean);
+  if (unclean != 0)
+    tb_fail($sformatf("%0d bursts unknown to the reference model after the preload", unclean));
+endtask
+
+// Every read beat of a run must be clean: OKAY and not poisoned. The
+// reference model compares the data of each beat as it arrives.
+function automatic void check_read_responses(string label, axi_burst reads[NUM_PORTS][$]);
+  int beats;
+  int bad;
+  beats = 0;
+  bad = 0;
+  foreach (reads[p])
+    for (int n = 0; n < reads[p].size(); n++)
+      for (int i = 0; i < reads[p][n].rresp.size(); i++) begin
+        beats++;
+        if (reads[p][n].rresp[i] != AXI_RESP_OKAY || reads[p][n].ruser[i]) begin
+          if (bad == 0)
+            $display("tb_hbmc: %s: first bad beat %0d of %s, RRESP %0d RUSER %0d", label, i,
+                     reads[p][n].describe(), reads[p][n].rresp[i], reads[p][n].ruser[i]);
+          bad++;
+        end
+      end
+  $display("tb_hbmc: %s: %0d read beats, %0d SLVERR or poisoned", label, beats, bad);
+  if (beats == 0) tb_fail($sformatf("%s: no read beat returned", label));
+  if (bad != 0) tb_fail($sformatf("%s: %0d read beats SLVERR or poisoned", label, bad));
+endfunction
+
+// Keeps every port's read queue full with 64 B reads from a generator. The
+// lines are written first, and the count must stay above what the window
+// can read.
+task automatic measure_reads(bit sequential, int warmup, int window, int lines,
+                             output real lines_per_ck[], output real bus_use[]);
   longint start_ui[NUM_PORTS];
   int start_beats[NUM_PORTS];
   longint window_start;
   longint capacity;
-  int lines;
+  longint unsigned targets[NUM_PORTS][$];
+  axi_burst reads[NUM_PORTS][$];
+  string label;
+  label = sequential ? "sequential reads" : "random reads";
   capacity = longint'(1) << (23 + SID_BITS);
-  lines = (warmup + window) + 2000;
   lines_per_ck = new[NUM_PORTS];
   bus_use = new[NUM_PORTS];
+  foreach (masters[p])
+    for (int n = 0; n < lines; n++)
+      targets[p].push_back(sequential ? longint'(n) : {$urandom(), $urandom()} % capacity);
+  preload_read_lines(targets);
+
   foreach (masters[p]) begin
-    masters[p].set_backpressure(0, 100, 0, 0);
-    for (int n = 0; n < lines; n++) begin
-      longint line;
-      line = sequential ? longint'(n) : {$urandom(), $urandom()} % capacity;
-      masters[p].submit(make_burst(p, 0, n % 16, AXI_ADDR_BITS'(line << LINE_OFFSET_BITS), 0));
+    for (int n = 0; n < targets[p].size(); n++) begin
+      axi_burst b;
+      b = make_burst(p, 0, n % 16, AXI_ADDR_BITS'(targets[p][n] << LINE_OFFSET_BITS), 0);
+      reads[p].push_back(b);
+      masters[p].submit(b);
     end
   end
   repeat (warmup) @(posedge clk);
@@ -128,7 +199,7 @@ task automatic measure_reads(bit sequential, int warmup, int window, output real
   row_monitor_on = 1;
   repeat (window) @(posedge clk);
   row_monitor_on = 0;
-  print_row_bus(sequential ? "sequential reads" : "random reads", window_start, cycle);
+  print_row_bus(label, window_start, cycle);
   row_candidate_report();
   foreach (masters[p]) begin
     lines_per_ck[p] = real'(masters[p].beats_read - start_beats[p]) / real'(CK_PER_CYCLE * window);
@@ -138,6 +209,7 @@ task automatic measure_reads(bit sequential, int warmup, int window, output real
     masters[p].ar_q.delete();
   end
   wait_idle(50_000, "acceptance run");
+  check_read_responses(label, reads);
 endtask
 
 // Sequential 64 B reads on both PCs of every channel with REFpb on
@@ -147,7 +219,8 @@ task automatic test_perf_sequential();
   reset_dut();
   init_controller();
   apb.write(REG_REFRESH, 32'h40 | REFRESH_PER_BANK);
-  measure_reads(1, 2000, 8000, lines_per_ck, bus_use);
+  // One line a cycle is above the data bus peak of 0.75
+  measure_reads(1, 2000, 8000, 10_000, lines_per_ck, bus_use);
   foreach (bus_use[p]) begin
     $display("tb_hbmc: sequential reads, port %0d: data bus %0.1f%% of peak", p,
              100.0 * bus_use[p]);
@@ -166,7 +239,9 @@ task automatic test_perf_random();
   reset_dut();
   init_controller();
   bound = hbmc_ref_model::act_bound_lines_per_ck(t.rrd, t.faw);
-  measure_reads(0, 2000, 8000, lines_per_ck, bus_use);
+  // Row misses cannot beat the activate bound, so 1000 lines over it keep
+  // the queues full
+  measure_reads(0, 2000, 8000, int'(bound * CK_PER_CYCLE * 10_000) + 1000, lines_per_ck, bus_use);
   foreach (lines_per_ck[p]) begin
     $display("tb_hbmc: random reads, port %0d: %0.4f lines per CK, %0.1f%% of the bound %0.4f", p,
              lines_per_ck[p], 100.0 * lines_per_ck[p] / bound, bound);
