@@ -352,6 +352,21 @@ task automatic hammer(int port, int bank, int reads);
   for (int n = 0; n < reads; n++) do_burst(hammer_read(port, bank));
 endtask
 
+// Random data in the two lines that hammer reads. Refresh then takes the two
+// ACT of the writes off the bank's RAA before the test counts it.
+task automatic write_hammer_lines(int port, int bank);
+  int waited;
+  write_random_at(port, '{dram_addr(port, bank, 1, 0), dram_addr(port, bank, 2, 0)});
+  waited = 0;
+  while (channels[port/2].raa_count(port % 2, bank) != 0 && waited < 20_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (channels[port/2].raa_count(port % 2, bank) != 0)
+    tb_fail($sformatf("RAA of bank %0d still %0d after %0d cycles", bank,
+                      channels[port/2].raa_count(port % 2, bank), waited));
+endtask
+
 function automatic int read_latency_of(axi_burst b);
   return int'(b.t_first_data - b.t_addr);
 endfunction
@@ -591,6 +606,11 @@ task automatic test_pwr_down_refresh();
   $display("tb_hbmc: largest refresh debt %0d", worst);
   if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+
+  // The lines written before the idle time, read after its last PDX
+  foreach (masters[p])
+    for (int bank = 0; bank < 2; bank++) void'(read_line(p, dram_addr(p, bank, 3, 0), bank));
+  wait_idle(20_000, "reads after power-down");
 endtask
 
 // Self-refresh by request, a stay shorter and one longer than tRAASRF, RAA
@@ -617,6 +637,7 @@ task automatic test_pwr_self_refresh();
   apb.write(REG_RAASRF, 1);
   init_zeroed(4096);
   set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
+  write_hammer_lines(0, 5);
   power_watch_start();
 
   // Short stay, left by SR_EXIT. RAA is read in self-refresh, because a
@@ -773,6 +794,7 @@ task automatic test_pwr_race();
   entry_kind = state ? DEC_SRE : DEC_PDE;
   reset_dut();
   init_zeroed(4096);
+  write_random_at(0, '{dram_addr(0, 3, 1, 0), dram_addr(0, 3, 1, 1), dram_addr(0, 3, 2, 2)});
   power_watch_start();
   if (!state) apb.write(REG_PWR_IDLE, pwr_idle_value(24, 0));
 
@@ -1013,6 +1035,7 @@ task automatic test_pwr_raasrf_edge();
   apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
   apb.write(REG_RAASRF, 1);
   init_zeroed(4096);
+  write_hammer_lines(0, 5);
   power_watch_start();
   least_stay = (1024 + 2 + CK_PER_CYCLE - 1) / CK_PER_CYCLE;
   delay = 330;
@@ -1185,6 +1208,7 @@ task automatic test_pwr_residency();
   reset_dut();
   if (per_bank) apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
   init_zeroed(4096);
+  write_random_lines(64);
   power_watch_start();
   apb.write(REG_PWR_IDLE, pwr_idle_value(RESIDENCY_PD_IDLE, 0));
   refi_cycles = int'(standard_timing().refi) / CK_PER_CYCLE;
@@ -1237,6 +1261,7 @@ task automatic test_pwr_residency();
   $display("tb_hbmc: largest refresh debt %0d", worst);
   if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+  read_random_lines(64, "reads after power-down");
 endtask
 
 // Polls a register until the masked bits read 0
@@ -1430,6 +1455,7 @@ task automatic test_pwr_sr_stays();
   void'($value$plusargs("STAYS=%d", stays));
   reset_dut();
   init_zeroed(4096);
+  write_random_lines(64);
   refi_cycles = standard_timing().refi / CK_PER_CYCLE;
   power_watch_start();
   set_power_min(4, 16);
@@ -1472,4 +1498,5 @@ task automatic test_pwr_sr_stays();
   if (worst > 8) tb_fail($sformatf("refresh debt reached %0d", worst));
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
   check_ledger_end("self-refresh stays");
+  read_random_lines(64, "reads after self-refresh");
 endtask

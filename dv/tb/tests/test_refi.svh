@@ -255,6 +255,7 @@ task automatic test_refi_change();
   init_zeroed(4096);
   apb.write(REG_REFRESH, refresh_value(per_bank, urgent, 0, 0, 0));
   refi_commit(long_ck);
+  write_random_lines(4096);
   foreach (masters[p]) masters[p].set_backpressure(20, 90, 2, 0);
   background_traffic(8000);
   start_half = HALVES_PER_CYCLE * cycle;

@@ -165,6 +165,10 @@ task automatic test_refresh_wake();
   apb.write(REG_REFRESH, refresh_value(per_bank, urgent, 0, 0, 0));
   init_zeroed(-1);
   set_all_timing(refresh_timing(refi), 8'h00);
+
+  // Random data in every line read after the wake
+  write_random_lines(256);
+  write_random_at(0, '{dram_addr(0, 3, 40, 1)});
   apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
   wait_all_power(MODEL_POWER_DOWN, 3000, "power-down entry");
 

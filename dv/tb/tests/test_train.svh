@@ -1269,6 +1269,7 @@ task automatic test_train_deskew_example();
   reset_dut();
   init_zeroed(4096);
   deskew_dbi_setup(mr0);
+  write_random_lines(4096);
   foreach (channels[c]) start[c] = decoders[c].log.size();
   for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, TRAIN_ROW);
   same_eyes(eyes, make_eye(10, 30, 24, 50));
