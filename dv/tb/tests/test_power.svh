@@ -1455,11 +1455,11 @@ task automatic test_pwr_sr_stays();
   void'($value$plusargs("STAYS=%d", stays));
   reset_dut();
   init_zeroed(4096);
-  write_random_lines(64);
   refi_cycles = standard_timing().refi / CK_PER_CYCLE;
   power_watch_start();
   set_power_min(4, 16);
   refresh_lag(3 * refi_cycles, lag_before, worst);
+  write_random_lines(64);
 
   stayed = 0;
   for (int n = 0; n < stays; n++) begin
