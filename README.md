@@ -123,8 +123,8 @@ test figure taken on both revisions came out the same.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.3% to 96.4% per port (large build), 94.0% and 94.1% (small) | `make test TESTS=top_perf_sequential` | 05ebae8 |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.2% per port (large build, seed 1), 92.8% to 93.7% (large, seed 2), 90.8% and 90.3% (small, seed 1), 89.2% and 91.0% (small, seed 2, a known failure) | `make test TESTS=top_perf_random` | 05ebae8 |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.2% on every port (large build), 93.8% and 93.7% (small), every read compared | `make test TESTS=top_perf_sequential` | 0bad4ae (RTL of ff4c60c); 96.3% to 96.4% and 94.0% and 94.1% on 05ebae8 reading unwritten lines |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.7% to 94.0% per port (large build, seed 1), 92.3% to 94.2% (large, seed 2), 91.9% and 90.3% (small, seed 1), 90.1% and 90.9% (small, seed 2), every read compared | `make test TESTS=top_perf_random` | 0bad4ae (RTL of ff4c60c); 92.1% to 94.2%, 92.8% to 93.7%, 90.8% and 90.3%, 89.2% and 91.0% on 05ebae8 reading unwritten lines |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (472,773 cells) met with 3 ps to spare by the synthesis estimate of the layout; large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make pnr-small-build` (small), `make synth` (large) | small 05ebae8, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up and in the burst splitters) |
@@ -198,8 +198,10 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
-- `top_perf_random_s2_small` fails (marked xfail): port 0 reaches 89.2% of
-  the activate bound against the 90% target, port 1 91.0%. With the
+- `top_perf_random_s2_small` is marked xfail: port 0 reached 89.2% of the
+  activate bound against the 90% target, port 1 91.0%, while the test read
+  unwritten lines. Since it writes its lines first it passes with 90.1% and
+  90.9%, which leaves little margin. With the
   two-stage pick a request waits a cycle longer from insert to pick and P1
   ranks the ACT offers by a readiness copy a cycle old, while 32
   reorder-buffer rows per port bound the reads in flight. The one-stage pick
@@ -208,7 +210,7 @@ a test, a probe, or a review of the design or of its tests.
   current readiness puts a 64-to-1 bank select per entry in front of the age
   matrix, and an ACT readiness a cycle longer in the bank timer reached
   exactly 90.0% but broke a bank-timer assertion. The large build keeps
-  92.1% to 94.2% on both seeds.
+  92.3% to 94.2% on both seeds.
 - On a device that ignores RFM at RAADEC 1, a hammered bank gets one used
   ACT per relief REFab, and `top_relief_norfm_*` measure a worst read wait
   of up to 3,714 cycles from AR to first beat at RAAMMT 255 (design review,
@@ -306,16 +308,6 @@ a test, a probe, or a review of the design or of its tests.
 - `top_perf_random_small` also misses 90% of the activate bound on soak
   seeds 1010 (89.7%) and 1011 (89.4%), for the same reason as
   `top_perf_random_s2_small`.
-- The throughput tests (`top_perf_*`) compare no read data. They read
-  memory that was neither filled nor written, about 98% of their beats
-  return SLVERR with poison, which the reference model accepts for unknown
-  data, and the other beats have no expected value. The count of bytes
-  compared that a test prints includes such bytes.
-- In nine power, refresh and training tests (listed under Release soak in
-  `doc/verification.rst`) every read after the SRX, PDX, MRS or training
-  window finds a burst equal to its neighbour's, so a read of the wrong
-  column there would not be seen. A planted fault of that kind was caught
-  by 14 other tests.
 - A test passes with bursts still open unless it waits for them itself,
   because the testbench's final pass step does not check that every port is
   idle.
