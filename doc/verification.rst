@@ -291,22 +291,59 @@ each of these:
    * - deskew window or WDQS-to-CK alignment
      - ``top_train_deskew_periodic``, ``top_train_wdqs``, ``top_train_mix``
 
-Every read and write response goes through the reference model, but some
-reads have no expected value or cannot tell a wrong burst. In
-``top_pwr_self_refresh``, ``top_pwr_down_refresh``, ``top_pwr_race_sre``,
-``top_pwr_raasrf_edge``, ``top_pwr_sr_stays``, ``top_pwr_residency_refab``,
+Every read and write response goes through the reference model. Nine power,
+refresh and training tests (``top_pwr_self_refresh``,
+``top_pwr_down_refresh``, ``top_pwr_race_sre``, ``top_pwr_raasrf_edge``,
+``top_pwr_sr_stays``, ``top_pwr_residency_refab``,
 ``top_refresh_wake_refab``, ``top_refi_change_refpb`` and
-``top_train_deskew_example`` no read after the event found a burst that
-differs from its neighbour's, as with two never-written zero bursts. The
-planted fault changed nothing there, and a wrong burst after the event would go
-unseen in these tests. The acceptance runs
-(``top_perf_random``, ``top_perf_sequential``) read DRAM that was neither
-filled nor written. About 98% of their beats return SLVERR with poison, which
-the model allows for unknown data, and the other beats have no expected value,
-so these tests compare no read data. The count of bytes compared that a test
-prints includes bytes without an expected value. After a reset the model
-forgets memory, because the DRAM is reset too, so a read of a line not written
-since is not compared. A test passes with bursts still open unless it waits for
+``top_train_deskew_example``) used to read only never-written zero bursts
+after the event, where the planted fault changed nothing. They and the other
+runs of their test tasks now write random full lines before the event and
+read them after it, so every 32 B burst they read differs from its
+neighbours and from the same column of the next row.
+``top_pwr_self_refresh`` and ``top_pwr_raasrf_edge`` write the two lines that
+the hammer reads, and the self-refresh test then waits for refresh to take
+the two ACT off the bank's RAA before it counts. ``top_pwr_race_*`` writes
+its three lines, and ``top_pwr_down_refresh_*`` reads back the lines that
+open its rows after the idle time. ``top_pwr_sr_stays`` and
+``top_pwr_residency_*`` write the first 64 lines of every port (every column
+of four banks) before the first stay and read them after the last. The stays
+test writes them after its first refresh lag measurement, because written
+right after initialization they left no REFab after a device accrual in the
+three tREFI that follow. ``top_refresh_wake_*`` writes the 256 streamed lines
+and its first read, and ``top_refi_change_*`` and
+``top_train_deskew_example_*`` write the 4096 lines their traffic uses before
+the first tREFI change or training window.
+
+The acceptance runs (``top_perf_random``, ``top_perf_sequential``) write
+random data to every line they will read before the warm-up starts, and wait
+for the writes to finish. That is 10,000 sequential lines per port, one a
+cycle over the warm-up and window and so above the data bus peak, or the
+lines of the activate bound over the same time plus 1,000 random ones. The
+random writes leave three REFab postponed, which a start right after
+initialization does not have, so the test waits until the idle controller has
+paid them (958 cycles in the large build, about 1,500 in the small one).
+Without that wait the window paid them, and the large build reached only
+85.7% to 88.3% of the activate bound. The test then checks that the
+reference model knows every burst of those lines, and after the run that no
+read beat came back SLVERR or poisoned, while the model compares the data of
+each beat. The figures are taken over the same window of 8,000 cycles after
+a warm-up of 2,000 as before, and the README gives them beside the earlier
+ones.
+
+We ran every list line of the changed test tasks once in both builds with
+``make test``, two at a time, on revisions 0bad4ae and e278d43 (the second
+moves the writes of the stays test). Of the 48 runs, 42 passed. The six
+failures are marked xfail and listed in the README's known issues:
+``top_pwr_race_pde_*``, whose calibration read now wakes the channel from
+power-down, and ``top_train_deskew_example_rdbi_*`` and
+``top_train_deskew_example_wdbi_*``, where one read after the deskew round
+returns 00 over written data with one DBI direction on.
+
+In other tests, the count of bytes compared that a test prints includes bytes
+without an expected value. After a reset the model forgets memory, because
+the DRAM is reset too, so a read of a line not written since is not compared.
+A test passes with bursts still open unless it waits for
 them itself. At the top level the ECC check symbols on the pins are checked
 only through the read back, not against the code itself.
 
