@@ -338,7 +338,11 @@ failures are marked xfail and listed in the README's known issues:
 ``top_pwr_race_pde_*``, whose calibration read now wakes the channel from
 power-down, and ``top_train_deskew_example_rdbi_*`` and
 ``top_train_deskew_example_wdbi_*``, where one read after the deskew round
-returns 00 over written data with one DBI direction on.
+returns 00 over written data with one DBI direction on. With the copy of
+the channel model that swaps the two bursts of every line read, outside the
+project, ``top_perf_sequential_small`` failed on all 13,986 read beats and
+``top_pwr_sr_stays_small`` on all 128. We did not repeat that run for the
+other changed tests.
 
 In other tests, the count of bytes compared that a test prints includes bytes
 without an expected value. After a reset the model forgets memory, because
