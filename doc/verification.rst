@@ -2217,6 +2217,13 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
+On the final RTL (revision ae91f71, whose RTL is that of 4cdc96b) ``make
+gatelevel`` ran once with its own synthesis, which gave 480,659 cells
+(84,850 of them registers) and met the clock by 3 ps by its estimate of the
+layout. ``random`` passed with 12,346 cycles, 438,700 bytes compared and no
+channel model violation, and ``tb_xstart`` passed. The testbench of that
+revision also checks the ECC pins of every write burst against the code.
+
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
 once. ``random`` failed on the first reads of port 1, with a DECERR beat
@@ -2225,8 +2232,13 @@ carrying nonzero data and then wrong bytes, and ``tb_xstart`` passed.
 Results
 ~~~~~~~
 
-These runs used the RTL of revision 05ebae8, the last commit that changed
-``rtl/``, with the constraints and layout settings of this revision. Slacks
+The four runs of ``chw_recfg`` and ``chw_csr`` used the RTL of revision
+4cdc96b, the last commit that changed the synthesized RTL, and were made
+again after it fixed the register races of design review rows Z1, Z2, Z4,
+R3-1 and R3-2. The other runs used revision 05ebae8. Their units' files are
+the same in both revisions, apart from three constants added to the shared
+package that those units do not use. All runs used the constraints and
+layout settings of this revision. Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
 the earliest and latest arrival of ``clk`` at a register, which is also the
@@ -2271,28 +2283,28 @@ of the whole small build, so the wall times are only a rough guide.
      - 2:27
      - ``pnr-chw_refresh``
    * - ``chw_recfg`` (``NUM_CHANNELS=1``)
-     - 05ebae8
-     - 2,371, 3,697
-     - 326.5
-     - 57.6
-     - 375.5
-     - 20.5
-     - 95 to 106, 51 to 58
+     - 4cdc96b
+     - 4,349, 6,187
+     - 310.2
+     - 65.0
+     - 366.5
+     - 19.1
+     - 114 to 129, 62 to 71
      - 0, 0
      - pass
-     - 0:45
+     - 5:10
      - ``pnr-chw_recfg``
    * - ``chw_csr`` (``NUM_CHANNELS=1``, ``SID_BITS=0``, ``QUEUE_DEPTH=32``)
-     - 05ebae8
-     - 9,606, 13,258
-     - 704.1
-     - 59.9
-     - 970.0
-     - 17.2
-     - 142 to 159, 76 to 86
+     - 4cdc96b
+     - 9,625, 13,253
+     - 714.8
+     - 62.6
+     - 969.8
+     - 18.1
+     - 142 to 160, 77 to 87
      - 0, 0
      - pass
-     - 2:55
+     - 4:46
      - ``pnr-chw_csr``
    * - ``chw_pwr``
      - 05ebae8
@@ -2451,28 +2463,28 @@ of the whole small build, so the wall times are only a rough guide.
      - 1:35
      - ``pnr-large-chw_train``
    * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
-     - 05ebae8
-     - 21,848, 38,248
-     - 602.4
-     - 63.2
-     - 912.1
-     - 18.9
-     - 199 to 223, 115 to 133
+     - 4cdc96b
+     - 21,942, 42,637
+     - 547.7
+     - 63.4
+     - 890.2
+     - 17.7
+     - 222 to 247, 124 to 143
      - 0, 0
      - pass
-     - 2:58
+     - 13:57
      - ``pnr-large-chw_csr``
    * - ``chw_recfg`` (``NUM_CHANNELS=4``)
-     - 05ebae8
-     - 9,335, 13,007
-     - 234.4
-     - 61.7
-     - 357.3
-     - 17.6
-     - 136 to 150, 73 to 82
+     - 4cdc96b
+     - 17,203, 24,508
+     - 295.7
+     - 61.8
+     - 354.9
+     - 16.9
+     - 174 to 192, 97 to 109
      - 0, 0
      - pass
-     - 1:24
+     - 9:33
      - ``pnr-large-chw_recfg``
    * - ``chw_hbmc``, whole small build
      - 05ebae8
