@@ -15,7 +15,8 @@ class apb_master;
     vif.pprot <= '0;
   endfunction
 
-  // Starts in the cycle after the call's first clock edge
+  // Starts in the cycle after the call's first clock edge. A read returns at
+  // the edge that completes it, a write at the falling edge after that.
   task automatic transfer(input bit write, input bit [APB_ADDR_BITS-1:0] addr,
                           input bit [31:0] wdata, input bit [3:0] strb, output bit [31:0] rdata,
                           output bit slverr);
@@ -43,6 +44,12 @@ class apb_master;
     slverr = vif.pslverr;
     vif.psel <= 1'b0;
     vif.penable <= 1'b0;
+
+    // A write takes effect at the edge just sampled, whose register updates
+    // come after this point. We return at the falling edge behind it, so
+    // that the caller and the reference model see the new value and an AXI
+    // request sent next is accepted after the PREADY cycle.
+    if (write) @(negedge vif.clk);
   endtask
 
   task automatic write(input bit [APB_ADDR_BITS-1:0] addr, input bit [31:0] data,

@@ -2366,11 +2366,6 @@ task automatic test_train_reserved_row();
 
   // Released again, the row is ordinary memory
   for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, row, 0);
-
-  // The last write takes effect at the end of its PREADY cycle, in which the
-  // APB task has already returned, so a request sent at once could still
-  // meet the reserved row
-  @(posedge clk);
   foreach (masters[p]) begin
     masters[p].submit(make_burst(p, 1, 1, dram_addr(p, 0, row, 1), 0));
     masters[p].submit(make_burst(p, 0, 1, dram_addr(p, 0, row, 1), 0));
