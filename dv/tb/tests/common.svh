@@ -259,6 +259,30 @@ task automatic wait_status(bit [31:0] mask, bit [31:0] want, int max_cycles, str
   end
 endtask
 
+// Waits for the end of a request that sets busy bits in STATUS, such as
+// UPDATE_BUSY or ARFM_BUSY. It reads STATUS back to back from the request on
+// and returns once every bit of the mask has been read high and then low, so
+// it cannot pass before the request has started. Called right after the
+// request's write.
+task automatic wait_busy_done(bit [31:0] mask, int max_cycles, string what);
+  bit [31:0] value;
+  bit [31:0] seen;
+  int waited;
+  seen = 0;
+  waited = 0;
+  forever begin
+    apb.read(REG_STATUS, value);
+    waited += 3;
+    seen |= value & mask;
+    if (seen == mask && (value & mask) == 0) break;
+    if (waited > max_cycles) begin
+      tb_fail($sformatf("%s: STATUS %h after %0d cycles, busy bits %h never read high", what,
+                        value, waited, mask & ~seen));
+      break;
+    end
+  end
+endtask
+
 // One register write brings every channel up; the fill zeroes each port's
 // capacity, which the tests keep small
 task automatic init_controller(bit fill = 0, longint capacity_lines = -1, bit ecc = 1);
@@ -331,8 +355,6 @@ endtask
 // Commits a timing set and the MR shadows to one channel and waits for the
 // update to finish; traffic may keep running meanwhile
 task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
-  bit [31:0] value;
-  int waited;
   write_timing_set(t);
   apb.write(reg_mr(channel, 0), mr0);
   apb.write(reg_mr(channel, 1), t.wl);
@@ -341,19 +363,13 @@ task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
   apb.write(reg_mr(channel, 4), t.ap_ras);
   apb.write(reg_mr(channel, 6), t.ap_rtp);
   apb.write(REG_UPDATE, 32'(1) << channel);
-  repeat (4) @(posedge clk);
 
   // The controller keeps the old set until its commit, so the channel model
   // gets the new one only when UPDATE_BUSY reads low. That is at most one
   // register read after the commit, and every bank is closed there, so no RD
   // or WR can come before the hand-over. RL and WL follow the MRS in the model.
-  waited = 0;
-  do begin
-    apb.read(REG_STATUS, value);
-    waited += 3;
-  end while (value[STATUS_UPDATE_BUSY_SHIFT+channel] && waited < 50_000);
-  if (value[STATUS_UPDATE_BUSY_SHIFT+channel])
-    tb_fail($sformatf("update of channel %0d: STATUS %h after %0d cycles", channel, value, waited));
+  wait_busy_done(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + channel), 50_000,
+                 $sformatf("update of channel %0d", channel));
   channels[channel].set_timing(t);
   channel_timing[channel] = t;
 endtask

@@ -868,8 +868,7 @@ task automatic test_pwr_sr_update();
   channel_timing[0] = t;
   from_half = HALVES_PER_CYCLE * cycle;
   apb.write(REG_UPDATE, 1);
-  repeat (4) @(posedge clk);
-  wait_status(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "update in self-refresh");
+  wait_busy_done(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 50_000, "update in self-refresh");
   srx = decoders[0].find(DEC_SRX, -1, -1, from_half);
   mrs = decoders[0].find(DEC_MRS, -1, -1, from_half);
   if (srx < 0 || mrs < 0 || mrs < srx)
@@ -893,8 +892,7 @@ task automatic test_pwr_sr_update();
   for (int p = 0; p < 2; p++)
     for (int n = 0; n < 20; n++)
       masters[p].submit(make_burst(p, n % 2, n % 4, dram_addr(p, n % 8, 1 + n % 3, n % 4), 0));
-  repeat (4) @(posedge clk);
-  wait_status(STATUS_ARFM_BUSY, 0, 100_000, "ARFM change");
+  wait_busy_done(STATUS_ARFM_BUSY, 100_000, "ARFM change");
   foreach (channels[c])
     if (channels[c].mr_value(8) [5:4] != 2'd1)
       tb_fail($sformatf(

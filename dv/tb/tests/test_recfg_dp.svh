@@ -65,8 +65,7 @@ task automatic test_arfm_retarget();
   foreach (channels[c]) calibration_start[c] = decoders[c].log.size();
   apb.write(REG_ARFM, 32'h103);
   request_cycle = cycle;
-  repeat (4) @(posedge clk);
-  wait_status(STATUS_ARFM_BUSY, 0, 100_000, "ARFM change alone");
+  wait_busy_done(STATUS_ARFM_BUSY, 100_000, "ARFM change alone");
   to_mr8 = int'(first_mr8_cycle(calibration_start) - request_cycle);
   $display("tb_hbmc: a change alone writes its first MR8 %0d cycles after the request and ends within %0d",
            to_mr8, cycle - request_cycle);
@@ -90,8 +89,7 @@ task automatic test_arfm_retarget();
     repeat (gap) @(posedge clk);
     apb.write(REG_ARFM, 32'h100 | 32'(level_b));
     second_cycle = cycle;
-    repeat (4) @(posedge clk);
-    wait_status(STATUS_ARFM_BUSY, 0, 100_000, "ARFM change");
+    wait_busy_done(STATUS_ARFM_BUSY, 100_000, "ARFM change");
 
     first_mr8 = first_mr8_cycle(start);
     foreach (channels[c]) begin

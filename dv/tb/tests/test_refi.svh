@@ -18,22 +18,25 @@ longint refi_from_half[$];
 int refi_value_ck[$];
 
 // Writes T_REFI alone and updates every channel. Each channel model takes the
-// new value when its UPDATE_BUSY bit is seen low, which is a few cycles after
-// the controller's commit, so for a cut the model charges up to that late.
+// new value when its UPDATE_BUSY bit is seen low after it was seen high,
+// which is a few cycles after the controller's commit, so for a cut the model
+// charges up to that late.
 task automatic refi_commit(int refi_ck);
   bit [31:0] value;
   bit [NUM_CHANNELS-1:0] pending;
+  bit [NUM_CHANNELS-1:0] started;
   int waited;
   apb.write(REG_T_REFI, 32'(refi_ck));
   apb.write(REG_UPDATE, 32'((1 << NUM_CHANNELS) - 1));
-  repeat (2) @(posedge clk);
   pending = '1;
+  started = '0;
   waited  = 0;
   while (pending != '0 && waited < 50_000) begin
     apb.read(REG_STATUS, value);
     waited += 3;
     foreach (channels[c]) begin
-      if (pending[c] && !value[STATUS_UPDATE_BUSY_SHIFT+c]) begin
+      if (value[STATUS_UPDATE_BUSY_SHIFT+c]) started[c] = 1'b1;
+      if (pending[c] && started[c] && !value[STATUS_UPDATE_BUSY_SHIFT+c]) begin
         timing_t t;
         t = channel_timing[c];
         t.refi = REFI_BITS'(refi_ck);

@@ -255,8 +255,7 @@ task automatic test_raa_rfm();
   init_controller();
   if (level != 0) begin
     apb.write(REG_ARFM, 32'(level) | 32'h100);
-    repeat (4) @(posedge clk);
-    wait_status(STATUS_ARFM_BUSY, 0, 100_000, "ARFM change");
+    wait_busy_done(STATUS_ARFM_BUSY, 100_000, "ARFM change");
   end
   err_count(EVT_ILLEGAL_CFG, illegal);
   if (level != 0 && !dev_arfm) begin
@@ -301,8 +300,7 @@ task automatic test_arfm_change();
   if (raa_before == 0) tb_fail("RAA of the hammered bank is still zero");
   background_traffic(400);
   apb.write(REG_ARFM, 32'h101);
-  repeat (4) @(posedge clk);
-  wait_status(STATUS_ARFM_BUSY, 0, 100_000, "ARFM change");
+  wait_busy_done(STATUS_ARFM_BUSY, 100_000, "ARFM change");
   foreach (channels[c])
     if (channels[c].mr_value(8) [5:4] != 2'd1)
       tb_fail($sformatf(

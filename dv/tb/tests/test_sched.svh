@@ -307,8 +307,7 @@ task automatic sched_configure();
     apb.write(reg_mr(c, 6), sched_timing.ap_rtp);
     channels[c].set_timing(looser_timing(channel_timing[c], sched_timing));
     apb.write(REG_UPDATE, 32'(1) << c);
-    repeat (4) @(posedge clk);
-    wait_status(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + c), 0, 50_000, "update");
+    wait_busy_done(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + c), 50_000, "update");
     channels[c].set_timing(sched_timing);
     channel_timing[c] = sched_timing;
   end

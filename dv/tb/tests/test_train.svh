@@ -1840,8 +1840,7 @@ task automatic test_train_arfm_race();
   wait_window_open(port, TRAIN_ROW, decoders[port/2].log.size(), 20_000, "arfm race", act_half);
   request_cycle = cycle;
   apb.write(REG_ARFM, 32'h101);
-  repeat (4) @(posedge clk);
-  wait_status(STATUS_ARFM_BUSY, 0, 200_000, "ARFM change");
+  wait_busy_done(STATUS_ARFM_BUSY, 200_000, "ARFM change");
   wait_train_idle(2_000_000, "arfm race");
   wait_idle(100_000, "arfm race");
 
