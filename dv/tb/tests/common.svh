@@ -216,10 +216,77 @@ function automatic void print_summary();
   end
 endfunction
 
+// A test that ends with bursts open on purpose, such as one that ends in
+// reset, names its reason here, and the final idle check is skipped
+string open_at_end_reason;
+
+function automatic void allow_open_at_end(string reason);
+  open_at_end_reason = reason;
+endfunction
+
+function automatic string id_list(axi_burst bursts[$]);
+  string text;
+  text = "";
+  foreach (bursts[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0h", bursts[k].id)};
+  return (text == "") ? "none" : text;
+endfunction
+
+function automatic bit port_idle(int p);
+  return masters[p].idle() && model.pending_writes[p].size() == 0 &&
+      model.open_reads[p].size() == 0 && !axi_vif[p].awvalid && !axi_vif[p].wvalid &&
+      !axi_vif[p].arvalid && !axi_vif[p].bvalid && !axi_vif[p].rvalid;
+endfunction
+
+// Every port must end with nothing queued or open in its master and in the
+// reference model, and with no valid high on any of its five channels
+function automatic void check_ports_idle();
+  foreach (masters[p]) begin
+    axi_burst queued_writes[$];
+    axi_burst queued_reads[$];
+    string valids;
+    if (port_idle(p)) continue;
+    queued_writes = masters[p].aw_q;
+    if (masters[p].cur_aw != null) queued_writes.push_front(masters[p].cur_aw);
+    queued_reads = masters[p].ar_q;
+    if (masters[p].cur_ar != null) queued_reads.push_front(masters[p].cur_ar);
+    valids = "";
+    if (axi_vif[p].awvalid) valids = {valids, " AWVALID"};
+    if (axi_vif[p].wvalid) valids = {valids, " WVALID"};
+    if (axi_vif[p].arvalid) valids = {valids, " ARVALID"};
+    if (axi_vif[p].bvalid) valids = {valids, $sformatf(" BVALID (ID %0h)", axi_vif[p].b.id)};
+    if (axi_vif[p].rvalid) valids = {valids, $sformatf(" RVALID (ID %0h)", axi_vif[p].r.id)};
+    tb_fail($sformatf(
+            "port %0d not idle at the end: writes open IDs %s, reads open IDs %s, writes not sent IDs %s, reads not sent IDs %s, %0d W bursts left, model writes pending IDs %s, model reads open IDs %s, valids high:%s",
+            p,
+            id_list(masters[p].wr_open),
+            id_list(masters[p].rd_open),
+            id_list(queued_writes),
+            id_list(queued_reads),
+            masters[p].w_q.size() + (masters[p].cur_w != null),
+            id_list(model.pending_writes[p]),
+            id_list(model.open_reads[p]),
+            (valids == "") ? " none" : valids
+            ));
+  end
+endfunction
+
 task automatic finish_test();
   int errors;
   int violations;
+  bit busy;
+
+  // Drain every port, bounded by the watchdog
+  if (open_at_end_reason == "") begin
+    do begin
+      busy = 0;
+      foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+      if (busy) @(posedge clk);
+    end while (busy && cycle + 32 < watchdog_limit);
+  end
+
   repeat (20) @(posedge clk);
+  if (open_at_end_reason == "") check_ports_idle();
+  else $display("tb_hbmc: ports not checked idle at the end: %s", open_at_end_reason);
   violations = 0;
   foreach (channels[c]) violations += channels[c].violation_total();
   errors = tb_errors + model.errors + apb.errors + violations;
