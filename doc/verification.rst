@@ -30,10 +30,10 @@ HBM3 channel model (``dv/models``)
    violation is an ``$error``, so a test with a violation fails. Its header
    lists the decisions taken where the documents leave room.
    The testbench gives it the timing set. A test that commits a new set under
-   traffic hands it over when it reads UPDATE_BUSY low, at most one register
-   read after the commit. Every bank is closed at the commit, and the first RD
-   or WR needs an ACT and tRCD after it, which take longer than that read, so
-   it is checked against the new set. RL and WL change at their MRS, as in
+   traffic hands it over when it reads UPDATE_BUSY low after reading it high,
+   at most one register read after the commit. Every bank is closed at the
+   commit, and the first RD or WR needs an ACT and tRCD after it, which take
+   longer than that read, so it is checked against the new set. RL and WL change at their MRS, as in
    the device. The grant tests hand the set over at the update's
    first PREab instead, because from there to the commit the channel is
    quiesced and refresh starts are held.
@@ -119,6 +119,20 @@ Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
 exits 0 and the log has the pass line. Tests that are known to fail are marked
 ``xfail`` and listed in the README.
+
+Before the pass line, ``tb_hbmc`` waits, within the watchdog, until every AXI
+master has sent its bursts and received every response. It then fails the
+test for any port with a burst still open in its master or in the reference
+model, or with a valid high on any of its five channels, and names the port
+and the open IDs. A test that ends with bursts open on purpose must say so
+with ``allow_open_at_end`` and a reason, which the log prints.
+
+The APB master returns from a write at the falling edge after the edge at
+which the write takes effect, so the next AXI request of a test is accepted
+after the write's PREADY cycle and sees the new value. The tests wait for an
+update or an ARFM change by reading STATUS back to back until the busy bit
+has been read high and then low, so the wait cannot end before the request
+has started.
 
 The tests ``top_review_*`` work two cases through the top level. In
 ``top_review_ap_hit_*`` two row hits of one bank are picked in consecutive

@@ -282,11 +282,6 @@ a test, a probe, or a review of the design or of its tests.
 - The coverage list (34 runs) was chosen from the counts of an earlier list
   of 109 runs, so RTL added later can need the list revised if its figure
   falls.
-- The testbench's APB task returns in the cycle in which PREADY is high,
-  one edge before a write takes effect, so a test that sends AXI traffic at
-  once after a map change must wait a cycle (`top_train_reserved_row_*`
-  failed on this after the read beat register mapped requests a cycle
-  earlier).
 - `top_batch_stop_small` fails (marked xfail). A write batch started at
   WR_HIGH runs 4 to 5 lines past WR_LOW while reads are eligible: with
   WR_HIGH 16, WR_LOW 4 and 20 write lines queued, 40 WR go before the next
@@ -316,9 +311,6 @@ a test, a probe, or a review of the design or of its tests.
   window finds a burst equal to its neighbour's, so a read of the wrong
   column there would not be seen. A planted fault of that kind was caught
   by 14 other tests.
-- A test passes with bursts still open unless it waits for them itself,
-  because the testbench's final pass step does not check that every port is
-  idle.
 - At the top level the ECC check symbols on the pins are checked only by
   reading the data back, not against the code itself.
 - Later work of the requirements is not started: the IEEE 1500 port master,
