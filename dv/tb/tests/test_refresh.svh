@@ -255,7 +255,10 @@ task automatic test_raa_rfm();
   init_controller();
   if (level != 0) begin
     apb.write(REG_ARFM, 32'(level) | 32'h100);
-    wait_busy_done(STATUS_ARFM_BUSY, 100_000, "ARFM change");
+
+    // Without DEV_ARFM the request is dropped, so no change starts
+    if (dev_arfm) wait_busy_done(STATUS_ARFM_BUSY, 100_000, "ARFM change");
+    else apb.check(REG_STATUS, 0, STATUS_ARFM_BUSY, "ARFM_BUSY after a dropped request");
   end
   err_count(EVT_ILLEGAL_CFG, illegal);
   if (level != 0 && !dev_arfm) begin
