@@ -39,6 +39,9 @@ class hbmc_ref_model;
   axi_burst open_reads[MAX_PORTS][$];
   axi_burst finished_writes[MAX_PORTS][$];
   reservation_t resv[MAX_PORTS][1 << AXI_ID_BITS];
+  // The reservation of its ID that an exclusive write in flight started
+  // with, kept when a newer exclusive read of that ID replaces it
+  reservation_t replaced_resv[axi_burst];
   // Outcome predicted for the last exclusive write of each port, coded as
   // exclusive_outcome() does, or -2 for one done as a normal access
   int exclusive_prediction[MAX_PORTS];
@@ -215,11 +218,21 @@ class hbmc_ref_model;
     return result;
   endfunction
 
-  // Exclusive write outcome: 1 must succeed, 0 must fail, -1 either
+  // Exclusive write outcome: 1 must succeed, 0 must fail, -1 either. The
+  // port inserts reads and writes in separate streams, so an exclusive read
+  // of the same ID accepted while the write is in flight can be inserted
+  // before or after the write's check, and the outcome is taken from both.
   function int exclusive_outcome(axi_burst b);
-    reservation_t r;
+    int current;
+    int earlier;
+    current = exclusive_outcome_for(b, resv[b.port][b.id]);
+    if (!replaced_resv.exists(b)) return current;
+    earlier = exclusive_outcome_for(b, replaced_resv[b]);
+    return (earlier == current) ? current : -1;
+  endfunction
+
+  function int exclusive_outcome_for(axi_burst b, reservation_t r);
     int live;
-    r = resv[b.port][b.id];
     if (!r.valid) return 0;
     if (r.addr != b.addr || r.bytes != b.total_bytes()) return 0;
     if (r.ambiguous || r.t_last < 0 || r.t_last >= b.start_time()) return -1;
@@ -373,8 +386,10 @@ class hbmc_ref_model;
         if (b.bresp == AXI_RESP_EXOKAY) apply_write(b);
         else if (b.bresp != AXI_RESP_OKAY)
           fail($sformatf("%s: BRESP %0d on an exclusive write", b.describe(), b.bresp));
-        // A failed exclusive write may or may not leave the reservation
-        resv[b.port][b.id].valid = (b.bresp == AXI_RESP_OKAY);
+        // A failed exclusive write may or may not leave the reservation. One
+        // that a newer read replaced leaves the newer one, which it may
+        // have been checked against.
+        if (!replaced_resv.exists(b)) resv[b.port][b.id].valid = (b.bresp == AXI_RESP_OKAY);
         resv[b.port][b.id].ambiguous = 1;
       end
     end
@@ -391,6 +406,7 @@ class hbmc_ref_model;
         else resv[b.port][id].ambiguous = 1;
       end
     end
+    if (replaced_resv.exists(b)) replaced_resv.delete(b);
     b.overlapping.delete();
     finished_writes[b.port].push_back(b);
     if (finished_writes[b.port].size() > 256) void'(finished_writes[b.port].pop_front());
@@ -438,6 +454,12 @@ class hbmc_ref_model;
       r.ambiguous = 0;
       // Another exclusive read of the same ID still open makes the order unclear
       if (resv[b.port][b.id].valid && resv[b.port][b.id].t_last < 0) r.ambiguous = 1;
+      foreach (pending_writes[b.port][k]) begin
+        axi_burst w;
+        w = pending_writes[b.port][k];
+        if (w.id == b.id && w.lock && w.exclusive_eligible() && !replaced_resv.exists(w))
+          replaced_resv[w] = resv[b.port][b.id];
+      end
       resv[b.port][b.id] = r;
     end
   endfunction
@@ -612,6 +634,8 @@ class hbmc_ref_model;
   // A reset drops whatever was in flight, so those writes may or may not
   // have landed
   function void port_reset(int port);
+    foreach (pending_writes[port][k])
+    if (replaced_resv.exists(pending_writes[port][k])) replaced_resv.delete(pending_writes[port][k]);
     for (int k = 0; k < pending_writes[port].size(); k++)
     stale_writes[port].push_back(pending_writes[port][k]);
     pending_writes[port].delete();
