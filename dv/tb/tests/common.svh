@@ -255,18 +255,17 @@ function automatic void check_ports_idle();
     if (axi_vif[p].arvalid) valids = {valids, " ARVALID"};
     if (axi_vif[p].bvalid) valids = {valids, $sformatf(" BVALID (ID %0h)", axi_vif[p].b.id)};
     if (axi_vif[p].rvalid) valids = {valids, $sformatf(" RVALID (ID %0h)", axi_vif[p].r.id)};
-    tb_fail($sformatf(
-            "port %0d not idle at the end: writes open IDs %s, reads open IDs %s, writes not sent IDs %s, reads not sent IDs %s, %0d W bursts left, model writes pending IDs %s, model reads open IDs %s, valids high:%s",
-            p,
-            id_list(masters[p].wr_open),
-            id_list(masters[p].rd_open),
-            id_list(queued_writes),
-            id_list(queued_reads),
-            masters[p].w_q.size() + (masters[p].cur_w != null),
-            id_list(model.pending_writes[p]),
-            id_list(model.open_reads[p]),
-            (valids == "") ? " none" : valids
-            ));
+    tb_fail({
+            $sformatf("port %0d not idle at the end: ", p),
+            $sformatf("writes open IDs %s, ", id_list(masters[p].wr_open)),
+            $sformatf("reads open IDs %s, ", id_list(masters[p].rd_open)),
+            $sformatf("writes not sent IDs %s, ", id_list(queued_writes)),
+            $sformatf("reads not sent IDs %s, ", id_list(queued_reads)),
+            $sformatf("%0d W bursts left, ", masters[p].w_q.size() + (masters[p].cur_w != null)),
+            $sformatf("model writes pending IDs %s, ", id_list(model.pending_writes[p])),
+            $sformatf("model reads open IDs %s, ", id_list(model.open_reads[p])),
+            $sformatf("valids high:%s", (valids == "") ? " none" : valids)
+            });
   end
 endfunction
 
@@ -343,8 +342,10 @@ task automatic wait_busy_done(bit [31:0] mask, int max_cycles, string what);
     seen |= value & mask;
     if (seen == mask && (value & mask) == 0) break;
     if (waited > max_cycles) begin
-      tb_fail($sformatf("%s: STATUS %h after %0d cycles, busy bits %h never read high", what,
-                        value, waited, mask & ~seen));
+      if (seen != mask)
+        tb_fail($sformatf("%s: STATUS bits %h never read high in %0d cycles", what, mask & ~seen,
+                          waited));
+      else tb_fail($sformatf("%s: STATUS %h still busy after %0d cycles", what, value, waited));
       break;
     end
   end
