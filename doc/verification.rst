@@ -43,7 +43,10 @@ Reference model (``dv/tb``)
    A read must return, byte by byte, a value that some write allowed by the
    ordering rules of :doc:`interface` could have left; a read after the BRESP
    of a write must see that write or newer. It also predicts exclusive
-   outcomes, DECERR, SLVERR with RUSER, and per-ID order.
+   outcomes, DECERR, SLVERR with RUSER, and per-ID order. An exclusive read
+   accepted while an exclusive write of the same ID is in flight can be
+   inserted before or after the write's check, so where the old and the new
+   reservation give different outcomes the model accepts either.
 
 Ordering models (``dv/murphi``, ``make model``)
    ``ordering_messages.m`` models one PC at message level: two host writes with
