@@ -226,10 +226,76 @@ function automatic void print_summary();
   end
 endfunction
 
+// A test that ends with bursts open on purpose, such as one that ends in
+// reset, names its reason here, and the final idle check is skipped
+string open_at_end_reason;
+
+function automatic void allow_open_at_end(string reason);
+  open_at_end_reason = reason;
+endfunction
+
+function automatic string id_list(axi_burst bursts[$]);
+  string text;
+  text = "";
+  foreach (bursts[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0h", bursts[k].id)};
+  return (text == "") ? "none" : text;
+endfunction
+
+function automatic bit port_idle(int p);
+  return masters[p].idle() && model.pending_writes[p].size() == 0 &&
+      model.open_reads[p].size() == 0 && !axi_vif[p].awvalid && !axi_vif[p].wvalid &&
+      !axi_vif[p].arvalid && !axi_vif[p].bvalid && !axi_vif[p].rvalid;
+endfunction
+
+// Every port must end with nothing queued or open in its master and in the
+// reference model, and with no valid high on any of its five channels
+function automatic void check_ports_idle();
+  foreach (masters[p]) begin
+    axi_burst queued_writes[$];
+    axi_burst queued_reads[$];
+    string valids;
+    if (port_idle(p)) continue;
+    queued_writes = masters[p].aw_q;
+    if (masters[p].cur_aw != null) queued_writes.push_front(masters[p].cur_aw);
+    queued_reads = masters[p].ar_q;
+    if (masters[p].cur_ar != null) queued_reads.push_front(masters[p].cur_ar);
+    valids = "";
+    if (axi_vif[p].awvalid) valids = {valids, " AWVALID"};
+    if (axi_vif[p].wvalid) valids = {valids, " WVALID"};
+    if (axi_vif[p].arvalid) valids = {valids, " ARVALID"};
+    if (axi_vif[p].bvalid) valids = {valids, $sformatf(" BVALID (ID %0h)", axi_vif[p].b.id)};
+    if (axi_vif[p].rvalid) valids = {valids, $sformatf(" RVALID (ID %0h)", axi_vif[p].r.id)};
+    tb_fail({
+            $sformatf("port %0d not idle at the end: ", p),
+            $sformatf("writes open IDs %s, ", id_list(masters[p].wr_open)),
+            $sformatf("reads open IDs %s, ", id_list(masters[p].rd_open)),
+            $sformatf("writes not sent IDs %s, ", id_list(queued_writes)),
+            $sformatf("reads not sent IDs %s, ", id_list(queued_reads)),
+            $sformatf("%0d W bursts left, ", masters[p].w_q.size() + (masters[p].cur_w != null)),
+            $sformatf("model writes pending IDs %s, ", id_list(model.pending_writes[p])),
+            $sformatf("model reads open IDs %s, ", id_list(model.open_reads[p])),
+            $sformatf("valids high:%s", (valids == "") ? " none" : valids)
+            });
+  end
+endfunction
+
 task automatic finish_test();
   int errors;
   int violations;
+  bit busy;
+
+  // Drain every port, bounded by the watchdog
+  if (open_at_end_reason == "") begin
+    do begin
+      busy = 0;
+      foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+      if (busy) @(posedge clk);
+    end while (busy && cycle + 32 < watchdog_limit);
+  end
+
   repeat (20) @(posedge clk);
+  if (open_at_end_reason == "") check_ports_idle();
+  else $display("tb_hbmc: ports not checked idle at the end: %s", open_at_end_reason);
   violations = 0;
   foreach (channels[c]) violations += channels[c].violation_total();
   errors = tb_errors + model.errors + apb.errors + violations;
@@ -264,6 +330,32 @@ task automatic wait_status(bit [31:0] mask, bit [31:0] want, int max_cycles, str
     waited += 18;
     if (waited > max_cycles) begin
       tb_fail($sformatf("%s: STATUS %h after %0d cycles", what, value, waited));
+      break;
+    end
+  end
+endtask
+
+// Waits for the end of a request that sets busy bits in STATUS, such as
+// UPDATE_BUSY or ARFM_BUSY. It reads STATUS back to back from the request on
+// and returns once every bit of the mask has been read high and then low, so
+// it cannot pass before the request has started. Called right after the
+// request's write.
+task automatic wait_busy_done(bit [31:0] mask, int max_cycles, string what);
+  bit [31:0] value;
+  bit [31:0] seen;
+  int waited;
+  seen = 0;
+  waited = 0;
+  forever begin
+    apb.read(REG_STATUS, value);
+    waited += 3;
+    seen |= value & mask;
+    if (seen == mask && (value & mask) == 0) break;
+    if (waited > max_cycles) begin
+      if (seen != mask)
+        tb_fail($sformatf("%s: STATUS bits %h never read high in %0d cycles", what, mask & ~seen,
+                          waited));
+      else tb_fail($sformatf("%s: STATUS %h still busy after %0d cycles", what, value, waited));
       break;
     end
   end
@@ -349,20 +441,24 @@ task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
   apb.write(reg_mr(channel, 4), t.ap_ras);
   apb.write(reg_mr(channel, 6), t.ap_rtp);
   apb.write(REG_UPDATE, 32'(1) << channel);
-  finish_update(channel, t);
-endtask
-
-// Waits for the update of one channel to end and hands its timing set to the
-// channel model
-task automatic finish_update(int channel, timing_t t);
-  bit [31:0] value;
-  int waited;
-  repeat (4) @(posedge clk);
 
   // The controller keeps the old set until its commit, so the channel model
   // gets the new one only when UPDATE_BUSY reads low. That is at most one
   // register read after the commit, and every bank is closed there, so no RD
   // or WR can come before the hand-over. RL and WL follow the MRS in the model.
+  wait_busy_done(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + channel), 50_000,
+                 $sformatf("update of channel %0d", channel));
+  channels[channel].set_timing(t);
+  channel_timing[channel] = t;
+endtask
+
+// Waits until the UPDATE_BUSY bit of one channel reads low and hands its timing
+// set to the channel model. Tests that make their own requests use it where
+// the bit can stay high across two updates, so it does not wait for a rise.
+task automatic finish_update(int channel, timing_t t);
+  bit [31:0] value;
+  int waited;
+  repeat (4) @(posedge clk);
   waited = 0;
   do begin
     apb.read(REG_STATUS, value);

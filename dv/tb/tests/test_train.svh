@@ -1841,8 +1841,7 @@ task automatic test_train_arfm_race();
   wait_window_open(port, TRAIN_ROW, decoders[port/2].log.size(), 20_000, "arfm race", act_half);
   request_cycle = cycle;
   apb.write(REG_ARFM, 32'h101);
-  repeat (4) @(posedge clk);
-  wait_status(STATUS_ARFM_BUSY, 0, 200_000, "ARFM change");
+  wait_busy_done(STATUS_ARFM_BUSY, 200_000, "ARFM change");
   wait_train_idle(2_000_000, "arfm race");
   wait_idle(100_000, "arfm race");
 
@@ -2367,11 +2366,6 @@ task automatic test_train_reserved_row();
 
   // Released again, the row is ordinary memory
   for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, row, 0);
-
-  // The last write takes effect at the end of its PREADY cycle, in which the
-  // APB task has already returned, so a request sent at once could still
-  // meet the reserved row
-  @(posedge clk);
   foreach (masters[p]) begin
     masters[p].submit(make_burst(p, 1, 1, dram_addr(p, 0, row, 1), 0));
     masters[p].submit(make_burst(p, 0, 1, dram_addr(p, 0, row, 1), 0));
