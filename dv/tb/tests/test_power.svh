@@ -798,6 +798,11 @@ task automatic test_pwr_race();
   power_watch_start();
   if (!state) apb.write(REG_PWR_IDLE, pwr_idle_value(24, 0));
 
+  // A write can still be queued after its B response and would stretch the
+  // calibration, so we first wait for power-down. The calibration read then
+  // wakes the channel, as the read of every sweep step does.
+  if (!state) wait_model_power(0, target, 3000, "entry after the writes");
+
   // Distance from the last handshake (power-down) or the request
   // (self-refresh) to the entry on the frame
   b = read_line(0, dram_addr(0, 3, 1, 0), 1);
