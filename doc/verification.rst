@@ -349,15 +349,27 @@ ones.
 We ran every list line of the changed test tasks once in both builds with
 ``make test``, two at a time, on revisions 0bad4ae and e278d43 (the second
 moves the writes of the stays test). Of the 48 runs, 42 passed. The six
-failures are marked xfail and listed in the README's known issues:
-``top_pwr_race_pde_*``, whose calibration read now wakes the channel from
-power-down, and ``top_train_deskew_example_rdbi_*`` and
+failures were ``top_pwr_race_pde_*``, whose calibration measured 49 cycles
+to the entry instead of 41, and ``top_train_deskew_example_rdbi_*`` and
 ``top_train_deskew_example_wdbi_*``, where one read after the deskew round
-returns 00 over written data with one DBI direction on. With the copy of
+returns 00 over written data with one DBI direction on. The deskew runs are
+marked xfail and listed in the README's known issues. With the copy of
 the channel model that swaps the two bursts of every line read, outside the
 project, ``top_perf_sequential_small`` failed on all 13,986 read beats and
 ``top_pwr_sr_stays_small`` on all 128. We did not repeat that run for the
 other changed tests.
+
+The power-down race failed because its third write, the only one to row 2,
+got its B response while still queued and went to the device after the
+calibration read. Its tWR and the PREab then stretched the distance that
+the test measured, and the sweep entered power-down at every offset. The
+test now waits for power-down after the writes, so the calibration read
+wakes the channel as the read of every sweep step does. With that change
+``top_pwr_race_pde_small`` and ``top_pwr_race_pde_large`` passed once each
+in ``make test``, and their xfail marks are removed. Both builds measured
+41 cycles and cancelled the entry at four of the ten offsets, with zero
+channel model violations. ``top_pwr_race_sre_small`` also passed after the
+change, which leaves its self-refresh path as it was.
 
 In other tests, the count of bytes compared that a test prints includes bytes
 without an expected value. After a reset the model forgets memory, because

@@ -323,11 +323,6 @@ a test, a probe, or a review of the design or of its tests.
   traffic after the round returns 00 where the line holds other data (small
   build: FIXED read of 2 B at 0x3fe11 on port 0, want 98), while the runs
   with DBI off or both directions on pass. The cause is not yet known.
-- `top_pwr_race_pde_*` fail (marked xfail) since the test writes its three
-  lines first. Its calibration read then wakes the channel from power-down
-  and measures 49 cycles to the entry instead of 41, so the sweep no longer
-  straddles the entry grant. The test must calibrate from the same state as
-  the sweep.
 - A test passes with bursts still open unless it waits for them itself,
   because the testbench's final pass step does not check that every port is
   idle.
