@@ -41,9 +41,14 @@ run_one() {
     [ -d "$cache" ] && cp -r --reflink=auto "$cache" "$build/run_$name"
     cache=$build/run_$name
   fi
+  # Each test runs on one simulation thread. Poppy's default of several
+  # threads gave the same logs but cost up to four times the processor time
+  # (a large-build pwr_down took 45 s against 12 s), and the tests already
+  # fill the cores side by side.
   local TIMEFORMAT='%0U %0S' rc cpu
-  cpu=$( { time (cd "$root" && scripts/slot.sh timeout 1800 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
-     --seed "$seed" --cache "$cache" "${options[@]}" "${args[@]}" >"$log" 2>&1; echo $? >"$log.rc"); } 2>&1)
+  cpu=$( { time (cd "$root" && scripts/slot.sh timeout 1800 poppy sim --timescale 1ns/1ps --threads "$SIM_THREADS" \
+     -F "$flist" --top "$top" --seed "$seed" --cache "$cache" "${options[@]}" "${args[@]}" >"$log" 2>&1;
+     echo $? >"$log.rc"); } 2>&1)
   rc=$(cat "$log.rc")
   rm -f "$log.rc"
   [ "${RUN_PHASE:-}" = first ] || rm -rf "$cache"
@@ -59,7 +64,8 @@ run_one() {
   fi
 }
 export -f run_one
-export build root build_root
+SIM_THREADS=${SIM_THREADS:-1}
+export build root build_root SIM_THREADS
 
 # Selected tests, the top-level ones first because they run longest
 cat $lists | grep -v '^\s*#' | grep -v '^\s*$' | awk -v filter="$filter" 'filter == "" || $1 ~ filter' |
