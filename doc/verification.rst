@@ -400,7 +400,7 @@ The test step is most of the time, and nearly all of it is the top-level
 tests of the large build. In the ``make test`` results of that run, they
 took 15,231 s for 1.15 million simulated cycles (13.3 ms per cycle), while
 those of the small build took 2,312 s for about as many cycles (2.0 ms per
-cycle). A large-build test costs about as much per cycle when the ports are
+cycle). A large-build test cost about as much per cycle when the ports were
 idle as under full traffic.
 
 We looked for the time in the testbench with single runs outside ``make``,
@@ -409,11 +409,77 @@ plusarg. Skipping the channel models' timing checks, the deskew skew of the
 data lanes, the command decoders and the cover counts left a random test of
 the large build at 167 s against 152 s with everything on, and turning the
 assertions off did not lower it either. Repeated identical runs of that test
-took 86 s to 139 s on the loaded machine. Other thread counts and self-check
-levels of the simulator gave the same logs but no steady saving, and copying
+took 86 s to 139 s on the loaded machine. Other self-check levels of the
+simulator gave the same logs but no steady saving, and copying
 a compiled build for each test costs well under a second. The time is spent
 simulating the controller itself, so the testbench changes we could make
 without weakening a test would not bring the step near its aim.
+
+The runs above let the simulator use several threads for each test. The extra
+threads gave the same logs but raised the processor time, most of all in
+tests that spend their cycles idle, and this explains the even cost per
+cycle above. Every test now runs on one simulation thread. The tests already
+run side by side, one job slot each, so this does not lengthen the step.
+We ran each test below twice from the same compiled build, both runs at the
+same time on a machine at a load of 50 to 75, once with the simulator's
+default thread count and once with one thread. The logs were the same, and
+the processor times were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Several threads (s)
+     - One thread (s)
+   * - ``top_init_large``
+     - 1,378
+     - 69
+     - 53
+   * - ``top_random_large``
+     - 5,677
+     - 193
+     - 165
+   * - ``top_pwr_down_large``
+     - 728
+     - 45
+     - 12
+   * - ``top_train_wdqs_large``
+     - 4,790
+     - 148
+     - 135
+   * - ``top_refresh_modes_large``
+     - 15,299
+     - 498
+     - 179
+   * - ``top_random_small``
+     - 5,842
+     - 33
+     - 29
+
+All 177 top-level tests of the small build then ran through ``make test`` on
+one thread: 172 passed and the five marked ``xfail`` failed, as in the lists.
+Their processor time added up to 3,197 s against 2,312 s in the CI run above,
+because the machine ran at a load of 50 to 75 throughout, so only the paired
+runs compare the two settings. The large build's top-level tests were not
+all run on one thread.
+
+Every test of both builds still runs in the simulator's four-state mode,
+from X, so that an unknown value that reaches a check or an output is seen.
+We also built the top-level testbench in the simulator's compiled two-state
+mode. The large build compiles there in about 10 s of processor time and
+runs every assertion (a bound assertion that we made to fail stopped the run
+with exit 1). For both builds, though, the compile fell back to a slower
+general form. In that form ``top_random_large`` took 267 s of processor time
+for 5,588 cycles and ``top_pwr_down_large`` 13 s, against 165 s for 5,677
+cycles and 12 s in four-state mode on one thread. The small build's ``random`` took 21 s for 5,089 cycles against
+29 s for 5,842, about 15% less per cycle, which does not make up for losing
+X detection in the small build's tests. So no test runs in two-state mode.
+The compile reached its fast form for ``chw_slot_pack`` alone once the grant
+stage's column-source decode was written as a compare per source instead of
+a write at a variable index. The small controller reached it only when its
+reset synchronizer was left out as well. We did not find what the
+synchronizer trips, and the fast form's speed was not measured.
 
 Proofs
 ------
