@@ -459,10 +459,12 @@ the processor times were:
 
 All 177 top-level tests of the small build then ran through ``make test`` on
 one thread: 172 passed and the five marked ``xfail`` failed, as in the lists.
-Their processor time added up to 3,197 s against 2,312 s in the CI run above,
+Their processor time added up to about 3,200 s against 2,312 s in the CI run above,
 because the machine ran at a load of 50 to 75 throughout, so only the paired
-runs compare the two settings. The large build's top-level tests were not
-all run on one thread.
+runs compare the two settings. Of the large build's 154 top-level tests,
+the first 18 in list order ran on one thread, and 17 passed and the one
+marked ``xfail`` failed, as in the lists. The other 136 were not run on one
+thread.
 
 Every test of both builds still runs in the simulator's four-state mode,
 from X, so that an unknown value that reaches a check or an output is seen.
