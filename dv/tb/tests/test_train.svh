@@ -1217,6 +1217,33 @@ task automatic deskew_round(bit [31:0] ports, deskew_sweep_t sweep,
   else check_train_event(fail_before, failing_ports, -1, 0, -1, -1, what);
 endtask
 
+// The write response comes before the data reaches the device, so a test
+// that moves the eyes after its writes first waits here for every PC to see
+// its WR bursts since the log indices in start. The data follows the last WR
+// by WL and the PHY pipeline, which 64 cycles cover.
+task automatic wait_write_bursts(int start[NUM_CHANNELS], int bursts, string what);
+  int waited;
+  bit short;
+  waited = 0;
+  do begin
+    short = 0;
+    foreach (channels[c])
+    for (int pc = 0; pc < 2; pc++) begin
+      int seen = 0;
+      for (int k = start[c]; k < decoders[c].log.size(); k++)
+      if (decoders[c].log[k].kind == DEC_WR && decoders[c].log[k].pc == pc) seen++;
+      if (seen < bursts) short = 1;
+    end
+    if (short) begin
+      repeat (16) @(posedge clk);
+      waited += 16;
+    end
+  end while (short && waited < 100_000);
+  if (short) tb_fail($sformatf("%s: fewer than %0d WR bursts per PC after %0d cycles", what, bursts,
+                               waited));
+  repeat (64) @(posedge clk);
+endtask
+
 function automatic void same_eyes(ref group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS],
                                   input group_eye_t eye);
   foreach (eyes[p, g]) eyes[p][g] = eye;
@@ -1269,7 +1296,9 @@ task automatic test_train_deskew_example();
   reset_dut();
   init_zeroed(4096);
   deskew_dbi_setup(mr0);
+  foreach (channels[c]) start[c] = decoders[c].log.size();
   write_random_lines(4096);
+  wait_write_bursts(start, 2 * 4096, "writes of random lines");
   foreach (channels[c]) start[c] = decoders[c].log.size();
   for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, TRAIN_ROW);
   same_eyes(eyes, make_eye(10, 30, 24, 50));
