@@ -348,12 +348,20 @@ ones.
 
 We ran every list line of the changed test tasks once in both builds with
 ``make test``, two at a time, on revisions 0bad4ae and e278d43 (the second
-moves the writes of the stays test). Of the 48 runs, 42 passed. The six
-failures are marked xfail and listed in the README's known issues:
-``top_pwr_race_pde_*``, whose calibration read now wakes the channel from
-power-down, and ``top_train_deskew_example_rdbi_*`` and
-``top_train_deskew_example_wdbi_*``, where one read after the deskew round
-returns 00 over written data with one DBI direction on. With the copy of
+moves the writes of the stays test). Of the 48 runs, 42 passed. Two of
+the failures, ``top_pwr_race_pde_*``, whose calibration read now wakes the
+channel from power-down, are marked xfail and listed in the README's known
+issues. The other four, ``top_train_deskew_example_rdbi_*`` and
+``top_train_deskew_example_wdbi_*``, read 00 after the deskew round over
+lines that the device had received low. The write response comes before
+the data reaches the device, and the test moved the write eyes away from
+code 0 right after the last response, so the last posted writes of a port
+were sampled off the eye. The test now waits until every PC has seen the
+WR bursts of its 8192 line halves, and 64 cycles for their data, before it
+moves the eyes. With that change the eight runs of the test pass, as does
+the small read DBI run at revision 5cd5633 where the failure was first
+seen. At eaa09be that run passed without the change only because its
+writes happened to reach the device before the eyes moved. With the copy of
 the channel model that swaps the two bursts of every line read, outside the
 project, ``top_perf_sequential_small`` failed on all 13,986 read beats and
 ``top_pwr_sr_stays_small`` on all 128. We did not repeat that run for the

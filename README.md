@@ -317,12 +317,6 @@ a test, a probe, or a review of the design or of its tests.
 - `top_perf_random_small` also misses 90% of the activate bound on soak
   seeds 1010 (89.7%) and 1011 (89.4%), for the same reason as
   `top_perf_random_s2_small`.
-- `top_train_deskew_example_rdbi_*` and `top_train_deskew_example_wdbi_*`
-  fail (marked xfail) since the test writes random data to its 4096 lines
-  before the deskew round. With one DBI direction on, one read of the
-  traffic after the round returns 00 where the line holds other data (small
-  build: FIXED read of 2 B at 0x3fe11 on port 0, want 98), while the runs
-  with DBI off or both directions on pass. The cause is not yet known.
 - `top_pwr_race_pde_*` fail (marked xfail) since the test writes its three
   lines first. Its calibration read then wakes the channel from power-down
   and measures 49 cycles to the entry instead of 41, so the sweep no longer
