@@ -313,12 +313,12 @@ a test, a probe, or a review of the design or of its tests.
 - `top_perf_random_small` also misses 90% of the activate bound on soak
   seeds 1010 (89.7%) and 1011 (89.4%), for the same reason as
   `top_perf_random_s2_small`.
-- `top_train_deskew_example_rdbi_*` and `top_train_deskew_example_wdbi_*`
-  fail (marked xfail) since the test writes random data to its 4096 lines
-  before the deskew round. With one DBI direction on, one read of the
-  traffic after the round returns 00 where the line holds other data (small
-  build: FIXED read of 2 B at 0x3fe11 on port 0, want 98), while the runs
-  with DBI off or both directions on pass. The cause is not yet known.
+- The channel model stores a host write that arrives off its write eye as
+  received, without flagging it, so a test that moves the eyes while posted
+  writes are still on their way sees only wrong data later. The deskew
+  example test once did so. Other tests that change the eyes after traffic
+  (`test_points.svh`, `test_recfg_dp.svh`, `test_pickq.svh`) were not read
+  for the same race.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
