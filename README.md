@@ -5,12 +5,13 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-Every feature of the requirements is built. Revision 05ebae8 of the RTL
-passed every target that `make pnr` runs. The RTL has since changed in
-reconfiguration and the register block, to close two register races and
-to refuse read and write latencies that the data paths cannot follow
-(design review, rows Z1, Z2 and Z4), and those units are not yet laid out
-again, so this is not yet release 1.0.
+This is release 1.0, on revision 4cdc96b of the RTL. Every feature of the
+requirements is built, and each target that `make pnr` runs has passed on
+this RTL: the layouts and equivalence checks of `chw_recfg` and `chw_csr`
+were run on 4cdc96b, and those of the other units on 05ebae8, whose files
+for them are the same. The known issues below list the targets that are
+missed. None of them is a data corruption or a hang while the device and the
+PHY work within their rules (row Z5 of the design review needs a PHY fault).
 
 Each AXI burst is split into 64 B lines, queued per PC and scheduled
 first-ready first-come onto the row and column slots that the two PCs of a
