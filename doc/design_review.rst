@@ -949,7 +949,7 @@ chain of 12 UI selects ahead of an 8-bit count.
    * - Z2
      - ``chw_recfg_lane`` lines 155 to 169, 391 to 392 and 454 to 458. A commit takes the shadow timing set and ECC_EN as they stand at the commit, and the reopen wait compares the shadow at the end of the PREab step, so any shadow write between the UPDATE request and the commit joins the running update. The register document says that the request copies the set. Small build, an UPDATE of channel 0 that rewrites MR15, then T_RCDRD = 10 written while UPDATE_BUSY is set, as software does when it prepares the next set. The commit takes 10 against the device's 20, and the channel model reports five RD 1 to 9 CK early (the first at T993, earliest legal T1002). In the large build a set prepared for another channel leaks into the running update the same way.
      - medium
-     - Fixed. Each lane keeps a pending set, loaded from the shadow timing set, ECC_EN and its MR shadows in the cycle an UPDATE request reaches it, and a current set, loaded from the pending set when the update leaves LANE_BLOCK and from the shadows at INIT_REQ. The MR targets, the reopen wait and the commit read only the current set, so a request made while an update runs keeps its own copy for the next update. RL, WL, the auto-precharge values, T_POWER_UP and the MR8 bits of the lane are not copied. The register and specification documents give the rule.
+     - Fixed. Each lane keeps a pending set, loaded from the shadow timing set, ECC_EN and its MR shadows in the cycle an UPDATE request reaches it, and a current set, loaded from the pending set when the update leaves LANE_HOLD to quiesce the channel (row R3-1) and from the shadows at INIT_REQ. The MR targets, the reopen wait and the commit read only the current set, so a request made while an update runs keeps its own copy for the next update. RL, WL, the auto-precharge values, T_POWER_UP and the MR8 bits of the lane are not copied. The register and specification documents give the rule.
      - ``top_review2_shadow_race_small``, ``recfg_update_copy``, ``recfg_update``, ``top_train_update_race_small``, ``top_pwr_sr_update_small``; ``a_pending_copy``, ``a_init_copy``, ``a_current_copy_held``, ``a_commit_from_copy`` in the lane checker
    * - Z3
      - ``chw_wdp`` line 218 with ECC_EN. Lines written with host ECC off carry zero check symbols. An update that turns ECC_EN on makes every later read of such a line decode a word that is not a codeword. About 13% of them (34 x 255 of the 65,535 nonzero syndromes) look like a single failed pin, so they are returned OKAY with one symbol changed, and the rest are returned poisoned. Only lines whose data encode to zero check symbols, such as the zero line of the fill, read back right.
@@ -959,7 +959,7 @@ chain of 12 UI selects ahead of an 8-bit count.
    * - Z4
      - ``chw_rdp`` lines 45 and 180 to 194, ``chw_wdp`` lines 34 and 182 to 193. The read enables follow RL only from 2 to 65 (64 and 65 only for some column slots), and the write lanes follow WL only from 3 to 33. MR2 and MR1 take any value and a commit takes it unchecked. With RL 0, 1 or above 65 no read enable rises, the tag queue never pops and ``rdp_busy`` stays high, so the read never answers and the next update waits in LANE_MOD for ever. With WL below 3 write data never reaches the pins. Only the data-path checkers' assertions catch it, in simulation.
      - low
-     - Fixed. The register document gives the range (RL 4 to 63 in MR2, WL 4 to 31 in MR1). A write that sets INIT_REQ while a channel's MR1 or MR2 shadow is outside it is dropped, and a write of UPDATE starts no channel whose shadows are outside it. Both are logged in class 9 with detail 3 and the channel as source. The shadows are compared as they stand in the cycle of the write.
+     - Fixed. The register document gives the range (RL 4 to 63 in MR2, WL 4 to 31 in MR1). A write that sets INIT_REQ while a channel's MR1 or MR2 shadow is outside it is dropped whole (row R3-2), and a write of UPDATE starts no channel whose shadows are outside it. Both are logged in class 9 with detail 3 and the channel as source. The shadows are compared as they stand in the cycle of the write.
      - ``a_init_req_latency`` and ``a_update_req_latency`` in the register checker, ``a_mrs_read_latency``, ``a_mrs_write_latency`` and ``a_busy_from_request`` in the lane checker, and ``a_read_latency_range`` and ``a_write_latency_range`` in the data-path checkers. A probe run on the small build, not kept, saw both refusals and their events. The top-level tests are written separately from the register document
    * - Z5
      - ``chw_rd_capture`` lines 86 to 109. Bursts are framed by counting valid CK lanes in pairs, and nothing ties a burst start to the read enable that asked for it. One valid lane dropped or added by the PHY shifts the pairing for good, and with ECC on about 13% of the misframed bursts then pass as correctable and are returned OKAY. A whole burst dropped or added shifts the tags instead, so every later burst decodes cleanly and goes to the ROB row, fill or training read of its neighbour, and the last tag is never popped, which holds ``rdp_busy`` high and stops the next update.

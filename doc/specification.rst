@@ -1181,8 +1181,12 @@ Each lane works from copies of the shadows, so a register write never joins
 a sequence that has started. The UPDATE request loads the lane's pending set
 (the timing set without RL, WL, the auto-precharge values and T_POWER_UP,
 ECC_EN and the channel's MR shadows without the MR8 bits that the lane owns).
-The update copies it into the current set when it leaves LANE_BLOCK, and the
-MR targets, the reopen wait and the commit read only the current set. INIT_REQ
+The update copies it into the current set when it leaves LANE_HOLD to
+quiesce the channel, and the MR targets, the reopen wait and the commit read
+only the current set. A second request made while the update still waits in
+LANE_BLOCK or LANE_HOLD, for refresh to go idle for example, replaces the
+pending set before that copy, so the two requests are merged into one
+update. INIT_REQ
 loads the current set directly, and the ARFM level of initialization is taken
 in the same cycle. A request that arrives while an update runs waits in the
 pending set, and a later request replaces it, as for the ARFM level below.
