@@ -8,7 +8,7 @@ localparam int LATENCY_INIT_WAIT = 3000;
 // Longer than a quiesce and the MRS of an update under this traffic
 localparam int LATENCY_UPDATE_WATCH = 600;
 
-typedef struct {
+typedef struct packed {
   int address;
   int value;
 } latency_setting_t;
