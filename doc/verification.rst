@@ -2196,7 +2196,13 @@ four threads for ``chw_slot_pack`` at the large build's parameters.
 
 Every unit netlist is decided, but ``chw_slot_pack`` at the large build's
 parameters needs close to an hour, and the whole small build has not been
-decided. In that unit synthesis removes about 6,800 of the 20,700
+decided. Its layout was made again for its second full check, which had two
+hours on six threads and ended with no answer. The checker compared 2,432
+outputs and 7,208 macro pins over 91,053 and 84,160 stored bits, found no
+relation between the registers of the two sides, and proposed that the
+reset be named, so that neither side may start in a state the other lacks.
+The equivalence script names no reset, because every unit was proved
+without one, and a check with the reset named has not been run. In that unit synthesis removes about 6,800 of the 20,700
 register bits of the reference, 5,764 of them as constants and about 1,050 as
 twins of other registers, and the checker reports that it found no relation
 between the registers of the two sides. This already happens on the
@@ -2257,6 +2263,12 @@ processor times.
      - stopped twice with no answer yet, when the machine ran short of memory for the other runs
      - about 660 s and 530 s
      - 8.7 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - 05ebae8
+     - six threads, ``EQUIV_BUDGET_S=7200`` (``make pnr-small-build``)
+     - no answer, no relation found between the registers of the two sides
+     - 6,981 s (11,126 s of processor time)
+     - 12.9 GB
 
 Gate level
 ~~~~~~~~~~

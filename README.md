@@ -135,7 +135,7 @@ into shared functions of the AXI package.
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
 | layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 42.3 ps (`chw_slot_pack`, large), least BC hold slack 10.6 ps (`chw_train`); `chw_txq` at the large build's parameters 289,193 cells, WC setup 54.5 ps; `chw_recfg` at the large build's parameters 24,508 cells, WC setup 295.7 ps | `make pnr-units`, `make pnr-large` | `chw_recfg` and `chw_csr` 4cdc96b, the other units 05ebae8, whose files for them are the same |
 | layout of the whole small build, both corners | as above | met: 586,155 cells, WC setup 17.8 ps, BC hold 7.5 ps, no DRC violation, 36 minutes of layout at a peak of 7.1 GB | `make pnr-small-build` | 05ebae8 |
-| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | 05ebae8 |
+| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | `chw_recfg` and `chw_csr` 4cdc96b, the other units and the whole small build 05ebae8 |
 | gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` passes with no channel model violation and 438,700 bytes compared, and `tb_xstart` passes; on 05ebae8 `random`, `refresh_modes` and `pwr_self_refresh` passed with the same counts as in RTL | `make gatelevel` | 4cdc96b (run on ae91f71), 05ebae8 |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
@@ -166,11 +166,15 @@ a test, a probe, or a review of the design or of its tests.
   worst paths of the estimate's own list are within 2 ps (the slot packer's
   grant broadcast into a refresh ledger's alarm, -1.7 ps). The first attempt
   missed by 263 ps and the one-stage pick by 219 ps.
-- The routed netlist of the whole small build is not proved equal to its
-  RTL. Its two checks on the final RTL were stopped after 11 and 8 minutes,
-  at 8.7 GB, when the machine ran short of memory for the other runs, and on
-  revision c416e81 it gave no answer within 30 minutes. Every unit's routed
-  netlist is proved (`make pnr`).
+- The routed netlist of the whole small build (revision 05ebae8) is not
+  proved equal to its RTL. Its second full check gave no answer within its
+  two hours on six threads, at a peak of 12.9 GB (`make pnr-small-build`
+  with `EQUIV_BUDGET_S=7200 EQUIV_THREADS=6`), and the first, on revision
+  c416e81, none within 30 minutes. The checker found no relation between the
+  registers of the two sides and proposes naming the reset, which the
+  equivalence script does not do yet. Every unit's routed netlist is proved
+  (`make pnr`), so only the wiring between the units in that one layout is
+  unchecked.
 - The unit layouts of the grant sources (`chw_txq`, `chw_refresh`,
   `chw_recfg`, `chw_train`, `chw_pwr`) take the grant inputs at the common
   800 ps input budget, while the specification's table of combinational
