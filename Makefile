@@ -196,9 +196,13 @@ equiv-%:
 # skipped as well. The sign-off report at the end is taken in full.
 pnr_small_build_settings := GPL_TIMING_DRIVEN=0 SKIP_REPORT_METRICS=1 SKIP_LAST_GASP=1 SKIP_INCREMENTAL_REPAIR=1
 
+# The whole small build's equivalence check has given no answer within 30
+# minutes, so it gets two hours on six threads
+pnr_small_build_equiv := EQUIV_BUDGET_S=7200 EQUIV_THREADS=6
+
 pnr-small-build:
 	$(pnr_small_build_settings) tools/pnr.sh $(call synth_params,$(SMALL_BUILD)) $(TOP) $(BUILD)/pnr/$(TOP)_small $(RTL_LIST)
-	tools/equiv.sh $(call synth_params,$(SMALL_BUILD)) $(TOP) $(BUILD)/pnr/$(TOP)_small $(RTL_LIST)
+	$(pnr_small_build_equiv) tools/equiv.sh $(call synth_params,$(SMALL_BUILD)) $(TOP) $(BUILD)/pnr/$(TOP)_small $(RTL_LIST)
 	scripts/layout_report.py $(BUILD)/pnr/$(TOP)_small
 
 # One top-level test of the synthesized small build, and its reset from X
