@@ -168,8 +168,8 @@ a test, a probe, or a review of the design or of its tests.
   missed by 263 ps and the one-stage pick by 219 ps.
 - The routed netlist of the whole small build (revision 05ebae8) is not
   proved equal to its RTL. Its second full check gave no answer within its
-  two hours on six threads, at a peak of 12.9 GB (`make pnr-small-build`
-  with `EQUIV_BUDGET_S=7200 EQUIV_THREADS=6`), and the first, on revision
+  two hours on six threads, at a peak of 12.9 GB (`make pnr-small-build`),
+  and the first, on revision
   c416e81, none within 30 minutes. The checker found no relation between the
   registers of the two sides and proposes naming the reset, which the
   equivalence script does not do yet. Every unit's routed netlist is proved
