@@ -50,9 +50,15 @@ function automatic void expect_ecc_checks(int code_mark[], int zero_mark[], bit 
 endfunction
 
 function automatic void ecc_marks(ref int code_mark[], ref int zero_mark[]);
+  int code;
+  int zero;
   code_mark = new[NUM_CHANNELS];
   zero_mark = new[NUM_CHANNELS];
-  foreach (channels[c]) channels[c].ecc_checks(code_mark[c], zero_mark[c]);
+  foreach (channels[c]) begin
+    channels[c].ecc_checks(code, zero);
+    code_mark[c] = code;
+    zero_mark[c] = zero;
+  end
 endfunction
 
 // ECC on to off by an update of every channel under random traffic
