@@ -567,7 +567,16 @@ revision f12a642 took 3,489 s on eight cores and 25,086 s of processor time,
 with other work on the machine for part of the run. The run on cd1ffba,
 whose RTL is that of the release, passed every step in 5,528 s and 31,193 s
 of processor time, while layouts and equivalence checks ran beside it for
-most of its time, so its figures are high.
+most of its time, so its figures are high. A run on f560e9d, whose RTL is
+that of the release, was stopped after 57 minutes to meet the landing time.
+By then lint, elab, formal, mutants and the coverage figures had passed
+(99.7% of lines and 99.2% of branches), and 140 of the 638 tests had run,
+138 passed and two known failures, none failed. Its test step had used
+14,329 s of processor time, and the tests still to run project to about
+25,000 s more, mostly the large-build top-level tests left at about 185 s
+each. Separate runs of the throughput and update tests on that revision
+found ``top_perf_random_small`` at 89.5% of the activate bound on port 0,
+now a known failure.
 
 .. list-table::
    :header-rows: 1

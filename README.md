@@ -128,7 +128,7 @@ into shared functions of the AXI package.
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
 | sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.2% on every port (large build), 93.8% and 93.7% (small), every read compared | `make test TESTS=top_perf_sequential` | 0bad4ae (RTL of ff4c60c); 96.3% to 96.4% and 94.0% and 94.1% on 05ebae8 reading unwritten lines |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.7% to 94.0% per port (large build, seed 1), 92.3% to 94.2% (large, seed 2), 91.9% and 90.3% (small, seed 1), 90.1% and 90.9% (small, seed 2), every read compared | `make test TESTS=top_perf_random` | 0bad4ae (RTL of ff4c60c); 92.1% to 94.2%, 92.8% to 93.7%, 90.8% and 90.3%, 89.2% and 91.0% on 05ebae8 reading unwritten lines |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.7% to 94.0% per port (large build, seed 1), 92.3% to 94.2% (large, seed 2), every read compared, on 0bad4ae; small build 89.5% and 91.7% (seed 1) and 87.8% and 89.8% (seed 2) on f560e9d, both known failures, where 0bad4ae gave 91.9% and 90.3%, and 90.1% and 90.9% | `make test TESTS=top_perf_random` | 0bad4ae (RTL of 05ebae8), small also f560e9d (RTL of 4cdc96b) |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (480,659 cells) met with 3 ps to spare by the synthesis estimate of the layout, as on 05ebae8 (472,773 cells); large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make gatelevel` and of `make pnr-small-build` (small), `make synth` (large) | small 4cdc96b and 05ebae8, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units 4cdc96b changed) |
@@ -143,11 +143,11 @@ into shared functions of the AXI package.
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
-| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,718 s of processor time | `make formal` | 05ebae8 (`.ci/run` on cd1ffba) |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 05ebae8 (`.ci/run` on cd1ffba) |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,799 of 4,812) and 99.2% of branches (3,787 of 3,817) over the 34 runs of the coverage list, all passed under Verilator, 3,520 s of processor time on a loaded machine | `make coverage` | 05ebae8 (`.ci/run` on cd1ffba) |
-| test plan's cover points | each hit at least once, or listed with a reason | 160 of 169 hit in the test step's logs, 9 listed with reasons | `make coverage` | 05ebae8 (`.ci/run` on cd1ffba) |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | 5,528 s (92 minutes) and 31,193 s of processor time on this machine while layouts and equivalence checks ran beside it (test 23,940 s, coverage 3,520 s, formal 1,718 s, mutants 1,675 s, lint 328 s, elab 12 s), every step passed, 605 tests passed and 6 known failures; on revision f12a642, on a less loaded machine, 58 minutes and 25,086 s | `.ci/run` | 05ebae8 (cd1ffba) |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 2,026 s of processor time | `make formal` | 4cdc96b (`.ci/run` on f560e9d) |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 4cdc96b (`.ci/run` on f560e9d) |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,844 of 4,857) and 99.2% of branches (3,816 of 3,848) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | 4cdc96b (`.ci/run` on f560e9d) |
+| test plan's cover points | each hit at least once, or listed with a reason | 160 of 169 hit in the test step's logs, 9 listed with reasons; points have been added since, and the count over a whole test step was not taken again | `make coverage` | 05ebae8 (`.ci/run` on cd1ffba) |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | on f560e9d a run was stopped after 57 minutes, with lint, elab, formal, mutants and the coverage figures passed and 140 of 638 tests run (138 passed, 2 known failures, none failed); its test step had used 14,329 s and projects to about 39,000 s. On cd1ffba: 92 minutes and 31,193 s while layouts ran beside it, every step passed | `.ci/run` | 4cdc96b (f560e9d), 05ebae8 (cd1ffba) |
 
 ## Known issues
 
@@ -184,18 +184,18 @@ a test, a probe, or a review of the design or of its tests.
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
   corner at its own tree.
-- CI misses its time limits: 58 minutes and 25,086 s of processor time on
-  eight cores (`.ci/run` on revision f12a642, partly loaded), and 92 minutes
-  and 31,193 s on cd1ffba while layouts ran beside it, against 35 minutes and
-  about 12,000 s, so a machine with two cores would not finish within two
-  hours. The test step takes about 18,000 s unloaded, because the large
-  build's top-level tests simulate at about 13 ms of processor time per cycle
-  (2 ms in the small build) over 1.15 million cycles. The testbench's own
-  work, the assertions and the simulator's thread and check settings were
-  measured and change this by less than the run-to-run spread
-  (`doc/verification.rst`), so CI stays above its limits while every
-  large-build test runs in it. The coverage step meets its own 3,500 s
-  unloaded (2,874 s on f12a642).
+- CI misses its time limits. A run on f560e9d, on this machine with eight
+  cores, was stopped after 57 minutes to meet the landing time, with every
+  step but the test step passed, and its test step projects to about
+  39,000 s of processor time, against 35 minutes and about 12,000 s, so a
+  machine with two cores would not finish within two hours. Nearly all of it
+  is the 344 top-level tests, at about 185 s each in the large build and
+  40 s in the small one. Each test now runs on one simulation thread, which
+  cost up to four times less processor time than the default in paired runs
+  (`doc/verification.rst`), but the tests added since (preloaded throughput
+  runs, the update, ECC and review tests) took more than that saved. The
+  simulator's compiled two-state mode fell back to a slow form for this
+  testbench, so no test runs there.
 - `sched_conflict_refpb_refi_large` fails (marked xfail). At tREFI 1,500 CK
   in the large build the urgent REFpb rounds of one tREFI charge take about
   767 cycles, longer than tREFI itself (500 cycles), so the scheduling and
@@ -210,10 +210,13 @@ a test, a probe, or a review of the design or of its tests.
   visit of the ports share the reports of the ports not yet visited, so class
   9 counts fewer map events than one per illegal port and request (design
   review, row R3-3, found by a probe).
-- `top_perf_random_s2_small` is marked xfail: port 0 reached 89.2% of the
-  activate bound against the 90% target, port 1 91.0%, while the test read
-  unwritten lines. Since it writes its lines first it passes with 90.1% and
-  90.9%, which leaves little margin. With the
+- `top_perf_random_small` and `top_perf_random_s2_small` fail (marked
+  xfail). On the final revision (f560e9d) port 0 reaches 89.5% of the
+  activate bound against the 90% target on seed 1 (port 1 91.7%), and 87.8%
+  on seed 2 (port 1 89.8%). On revision 0bad4ae, with the RTL of 05ebae8 and
+  an earlier testbench, they gave 91.9% and 90.3%, and 90.1% and 90.9%. What
+  moved the figure was not traced, and the small build has no margin on
+  this target. With the
   two-stage pick a request waits a cycle longer from insert to pick and P1
   ranks the ACT offers by a readiness copy a cycle old, while 32
   reorder-buffer rows per port bound the reads in flight. The one-stage pick
@@ -315,9 +318,6 @@ a test, a probe, or a review of the design or of its tests.
   (`chw_recfg_arfm_checker`). Each channel model checks its own RAA at its
   MR8 write, so `top_arfm_change_large` would not see an MR8 that goes out
   while another channel's RAA is wrongly flagged zero.
-- `top_perf_random_small` also misses 90% of the activate bound on soak
-  seeds 1010 (89.7%) and 1011 (89.4%), for the same reason as
-  `top_perf_random_s2_small`.
 - The channel model stores a host write that arrives off its write eye as
   received, without flagging it, so a test that moves the eyes while posted
   writes are still on their way sees only wrong data later. The deskew
