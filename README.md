@@ -127,8 +127,8 @@ into shared functions of the AXI package.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.2% on every port (large build), 93.8% and 93.7% (small), every read compared | `make test TESTS=top_perf_sequential` | 0bad4ae (RTL of ff4c60c); 96.3% to 96.4% and 94.0% and 94.1% on 05ebae8 reading unwritten lines |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.7% to 94.0% per port (large build, seed 1), 92.3% to 94.2% (large, seed 2), every read compared, on 0bad4ae; small build 89.5% and 91.7% (seed 1) and 87.8% and 89.8% (seed 2) on f560e9d, both known failures, where 0bad4ae gave 91.9% and 90.3%, and 90.1% and 90.9% | `make test TESTS=top_perf_random` | 0bad4ae (RTL of 05ebae8), small also f560e9d (RTL of 4cdc96b) |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.0% to 96.3% per port (large build), 93.9% and 93.6% (small), every read compared | `make test TESTS=top_perf_sequential` | 5d68cf4 (RTL of 4cdc96b); 96.2% and 93.8% and 93.7% on 0bad4ae, 96.3% to 96.4% and 94.0% and 94.1% on 05ebae8 reading unwritten lines |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.0% to 93.9% per port (large build, seed 1), 92.5% to 94.6% (large, seed 2), 89.5% and 91.7% (small, seed 1) and 87.8% and 89.8% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | large 5d68cf4, small f560e9d (RTL of 4cdc96b); on 0bad4ae (RTL of 05ebae8) small 91.9% and 90.3%, and 90.1% and 90.9% |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (480,659 cells) met with 3 ps to spare by the synthesis estimate of the layout, as on 05ebae8 (472,773 cells); large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make gatelevel` and of `make pnr-small-build` (small), `make synth` (large) | small 4cdc96b and 05ebae8, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units 4cdc96b changed) |
