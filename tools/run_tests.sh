@@ -41,12 +41,14 @@ run_one() {
     [ -d "$cache" ] && cp -r --reflink=auto "$cache" "$build/run_$name"
     cache=$build/run_$name
   fi
-  # Each test runs on one simulation thread. Poppy's default of several
-  # threads gave the same logs but cost up to four times the processor time
-  # (a large-build pwr_down took 45 s against 12 s), and the tests already
-  # fill the cores side by side.
+  # Each test runs on one simulation thread and one build thread. Poppy's
+  # default of several threads gave the same logs but cost up to four times
+  # the processor time (a large-build pwr_down took 45 s against 12 s), and
+  # the tests already fill the cores side by side. Even with the image in the
+  # cache a run keeps one thread compiling beside the simulation, and more
+  # build threads only crowd the other tests.
   local TIMEFORMAT='%0U %0S' rc cpu
-  cpu=$( { time (cd "$root" && scripts/slot.sh timeout 1800 poppy sim --timescale 1ns/1ps --threads "$SIM_THREADS" \
+  cpu=$( { time (cd "$root" && scripts/slot.sh timeout 1800 poppy sim --timescale 1ns/1ps --threads "$SIM_THREADS" --build-threads 1 \
      -F "$flist" --top "$top" --seed "$seed" --cache "$cache" "${options[@]}" "${args[@]}" >"$log" 2>&1;
      echo $? >"$log.rc"); } 2>&1)
   rc=$(cat "$log.rc")
