@@ -146,6 +146,7 @@ def cover_points(plan_file, uncovered_file, root, test_folder, report):
     # about the controller and are not counted.
     hits, tests = {}, {}
     pattern = re.compile(r"^COVER (\S+) (\d+)$")
+    count_line = re.compile(r"^COVERS \d+$")
     models, designs = {}, {}
     no_block, no_log = [], []
     for words in listed:
@@ -164,6 +165,8 @@ def cover_points(plan_file, uncovered_file, root, test_folder, report):
         block = False
         with open(log, errors="replace") as file:
             for text in file:
+                if count_line.match(text.strip()):
+                    block = True
                 match = pattern.match(text.strip())
                 if match:
                     block = True
