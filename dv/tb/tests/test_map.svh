@@ -33,6 +33,43 @@ function automatic longint unsigned landing_key(int port, dram_line_t line);
   return (longint'(port) << LINE_ADDR_BITS) | longint'(line);
 endfunction
 
+// The first written byte that the channel model's storage does not hold,
+// as a message, or an empty string
+task automatic first_stored_mismatch(longint unsigned written[$], int written_port[$],
+                                     output string message);
+  message = "";
+  foreach (written[n]) begin
+    int p;
+    dram_line_t line;
+    logic [BURST_UI*DQ_BITS-1:0] data;
+    logic [BURST_UI-1:0][ECC_BITS-1:0] ecc;
+    p = written_port[n];
+    line = model.maps[p].map_line(written[n] >> LINE_OFFSET_BITS);
+    for (int half = 0; half < 2; half++) begin
+      channels[p/2].read_burst(p % 2, line.bank, line.row, 2 * line.col_pair + half, data, ecc);
+      for (int k = 0; k < BURST_BYTES; k++) begin
+        byte unsigned value;
+        longint unsigned addr;
+        addr = written[n] + half * BURST_BYTES + k;
+        if (model.byte_known(p, addr, value) && data[8*k+:8] !== value) begin
+          message = $sformatf(
+              "port %0d line %h: bank %0d row %0d col %0d holds %h at byte %0d, expected %h",
+              p,
+              written[n],
+              line.bank,
+              line.row,
+              2 * line.col_pair + half,
+              data[8*k+:8],
+              k,
+              value
+          );
+          return;
+        end
+      end
+    end
+  end
+endtask
+
 // Every port gets its own random map. Full-line INCR writes of up to four
 // lines, aligned so that none crosses 4 KB, go to random lines over the whole capacity, then every line
 // is read back. The reference model maps each line itself, each RD and WR on
@@ -46,6 +83,8 @@ task automatic test_map_hash();
   int written_port[$];
   int lines_per_port;
   int commands;
+  int waited;
+  string mismatch;
   bit [31:0] status;
   lines_per_port = 96;
   reset_dut();
@@ -112,37 +151,17 @@ task automatic test_map_hash();
     tb_fail($sformatf(
             "only %0d RD and WR commands for %0d lines", commands, lines_per_port * NUM_PORTS));
 
-  // Stored data at each written line's mapped place
-  foreach (written[n]) begin
-    int p;
-    dram_line_t line;
-    logic [BURST_UI*DQ_BITS-1:0] data;
-    logic [BURST_UI-1:0][ECC_BITS-1:0] ecc;
-    p = written_port[n];
-    line = model.maps[p].map_line(written[n] >> LINE_OFFSET_BITS);
-    for (int half = 0; half < 2; half++) begin
-      channels[p/2].read_burst(p % 2, line.bank, line.row, 2 * line.col_pair + half, data, ecc);
-      for (int k = 0; k < BURST_BYTES; k++) begin
-        byte unsigned value;
-        longint unsigned addr;
-        addr = written[n] + half * BURST_BYTES + k;
-        if (model.byte_known(p, addr, value) && data[8*k+:8] !== value) begin
-          tb_fail($sformatf(
-                  "port %0d line %h: bank %0d row %0d col %0d holds %h at byte %0d, expected %h",
-                  p,
-                  written[n],
-                  line.bank,
-                  line.row,
-                  2 * line.col_pair + half,
-                  data[8*k+:8],
-                  k,
-                  value
-                  ));
-          break;
-        end
-      end
-    end
+  // Stored data at each written line's mapped place. B answers a posted
+  // write, so the last writes can still be on their way to the DRAM when the
+  // ports turn idle. Poll for a while before reporting.
+  waited = 0;
+  forever begin
+    first_stored_mismatch(written, written_port, mismatch);
+    if (mismatch == "" || waited >= 2_000) break;
+    repeat (16) @(posedge clk);
+    waited += 16;
   end
-  $display("tb_hbmc: %0d column commands and %0d written lines checked against the maps", commands,
-           written.size());
+  if (mismatch != "") tb_fail(mismatch);
+  $display("tb_hbmc: %0d column commands and %0d written lines checked against the maps, %0d cycles after the ports turned idle",
+           commands, written.size(), waited);
 endtask
