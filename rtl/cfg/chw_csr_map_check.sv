@@ -2,15 +2,17 @@
 //
 // We visit the ports in turn and check in two stages that the selects of the
 // DRAM line-address bits that exist in this build are in range and cover
-// every line-address bit, which for equal counts means no two are equal. A
-// request arms every port, and the first check of an armed port afterwards
-// reports it if its map is illegal.
+// every line-address bit, which for equal counts means no two are equal. Every
+// request adds one to a count of waiting requests on each port, and each visit
+// to a port with a waiting request takes one of them and reports the port if
+// its map is illegal. Requests that come back to back thus get a report each.
 module chw_csr_map_check
   import chw_pkg::*;
 #(
     parameter  int NUM_PORTS = 8,
     parameter  int SID_BITS  = 2,
-    localparam int PORT_BITS = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+    localparam int PORT_BITS = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    localparam int WAIT_BITS = 3
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -33,7 +35,9 @@ module chw_csr_map_check
   endfunction
 
   logic [PORT_BITS-1:0] visit_port_q;
-  logic [NUM_PORTS-1:0] armed_q;
+  logic [NUM_PORTS-1:0][WAIT_BITS-1:0] waiting_q;
+  logic [NUM_PORTS-1:0][WAIT_BITS-1:0] waiting_next;
+  logic [NUM_PORTS-1:0] waiting_taken;
   sel_t stage_sel_q;
   logic [PORT_BITS-1:0] stage_port_q;
   logic stage_armed_q;
@@ -54,14 +58,27 @@ module chw_csr_map_check
     end
   end
 
-  // A new request re-arms a port that is being sampled in the same cycle
+  // Waiting requests per port
+  // A request that finds the count full shares the report of the last one
+  // waiting. The check in the request's own cycle takes only an older request,
+  // so a port sampled in that cycle is checked again on its next visit.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      waiting_taken[port] = (visit_port_q == PORT_BITS'(port)) && (waiting_q[port] != '0);
+      waiting_next[port]  = waiting_q[port];
+      if (check_arm && !waiting_taken[port]) begin
+        if (waiting_q[port] != '1) waiting_next[port] = waiting_q[port] + 1'b1;
+      end else if (!check_arm && waiting_taken[port]) begin
+        waiting_next[port] = waiting_q[port] - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_q <= '0;
-    end else if (check_arm) begin
-      armed_q <= '1;
-    end else begin
-      armed_q[visit_port_q] <= 1'b0;
+      waiting_q <= '0;
+    end else if (check_arm || (waiting_taken != '0)) begin
+      waiting_q <= waiting_next;
     end
   end
 
@@ -75,7 +92,7 @@ module chw_csr_map_check
     end else begin
       stage_sel_q   <= map_cfg[visit_port_q].sel;
       stage_port_q  <= visit_port_q;
-      stage_armed_q <= armed_q[visit_port_q] && !check_arm;
+      stage_armed_q <= waiting_taken[visit_port_q];
       stage_valid_q <= 1'b1;
     end
   end

@@ -4,6 +4,7 @@ chw_skid_buffer_checker.sv
 chw_ram_1r1w_checker.sv
 chw_csr_checker.sv
 chw_csr_errlog_checker.sv
+chw_csr_map_check_checker.sv
 chw_refresh_checker.sv
 chw_refresh_raa_checker.sv
 chw_recfg_checker.sv
