@@ -494,7 +494,8 @@ module tb_csr
     value = mirror[find("T_BG_SEL")];
     check(csr_shadow_timing.bg_sel[0] == value[1:0] && csr_shadow_timing.bg_sel[1] == value[3:2], {
           when, ": timing bg_sel"});
-    check(csr_shadow_timing.power_up == mirror[find("T_POWER_UP")][19:0], {when, ": timing power_up"});
+    check(csr_shadow_timing.power_up == mirror[find("T_POWER_UP")][19:0], {when, ": timing power_up"
+          });
 
     value = mirror[find("CTRL")];
     check(csr_ecc_enable == value[4] && csr_fill_enable == value[1], {when, ": ctrl outputs"});
@@ -786,20 +787,22 @@ module tb_csr
   endtask
 
   // Ports are checked in turn, so with several illegal maps LAST may name any of them
-  task automatic arm_and_check(input bit use_update, input string what);
+  task automatic arm_and_check(input bit use_update, input string what, input int requests = 1);
     logic [31:0] candidates[$];
     logic [31:0] data;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (!map_legal(port)) begin
-        model_count[C_ILLEGAL]++;
+        model_count[C_ILLEGAL] += requests;
         candidates.push_back({1'b0, 3'(port), 28'd2});
         model_status[C_ILLEGAL] = 1'b1;
       end
     end
     if (candidates.size() == 0) candidates.push_back(model_last[C_ILLEGAL]);
-    if (use_update) apb_write(offset_of("UPDATE"), 32'h1);
-    else apb_write(offset_of("CTRL"), 32'h11);
-    repeat (NUM_PORTS + 8) @(negedge clk);
+    for (int request = 0; request < requests; request++) begin
+      if (use_update) apb_write(offset_of("UPDATE"), 32'h1);
+      else apb_write(offset_of("CTRL"), 32'h11);
+    end
+    repeat (8 * NUM_PORTS + 8) @(negedge clk);
     expect_read(offset_of("ERR_COUNT9"), model_count[C_ILLEGAL], {what, ": illegal count"});
     apb_read(offset_of("ERR_LAST9"), data);
     check(data inside {candidates}, $sformatf("%s: illegal last 0x%08x", what, data));
@@ -809,6 +812,9 @@ module tb_csr
   task automatic test_map_check();
     int line_bits;
     int last_port;
+    int top_select[NUM_PORTS];
+    logic [31:0] count_before;
+    logic [31:0] count_after;
     line_bits = 23 + SID_BITS;
     last_port = NUM_PORTS - 1;
 
@@ -833,6 +839,26 @@ module tb_csr
     write_select(0, 1, 2);
     expect_map_status("swapped selects");
     arm_and_check(1'b1, "legal maps at UPDATE");
+
+    // Requests as close as APB allows each get their own reports
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      top_select[port] = (mirror[find($sformatf("P%0d_MAP_SEL6", port))] & 32'h1F);
+      write_select(port, 24, line_bits);
+    end
+    expect_map_status("every map illegal");
+    arm_and_check(1'b1, "two requests back to back", 2);
+    arm_and_check(1'b1, "ten requests back to back", 10);
+
+    // A longer run fills the count of waiting requests, which holds 7
+    apb_read(offset_of("ERR_COUNT9"), count_before);
+    for (int request = 0; request < 16; request++) apb_write(offset_of("UPDATE"), 32'h1);
+    repeat (8 * NUM_PORTS + 8) @(negedge clk);
+    apb_read(offset_of("ERR_COUNT9"), count_after);
+    check(count_after - count_before inside {[8 * NUM_PORTS : 16 * NUM_PORTS]}, $sformatf(
+          "sixteen requests back to back: %0d reports", count_after - count_before));
+    model_count[C_ILLEGAL] = count_after;
+    for (int port = 0; port < NUM_PORTS; port++) write_select(port, 24, top_select[port]);
+    expect_map_status("maps restored");
 
     // Absent SID selects take no part in the small build
     if (SID_BITS == 0) begin
