@@ -536,6 +536,9 @@ of unused signals and widths in the checkers of ``chw_axi_rd_split``,
    * - ``chw_csr_errlog_checker``
      - ``chw_csr_errlog``
      - error counts never drop, move only on an event and saturate
+   * - ``chw_csr_map_check_checker``
+     - ``chw_csr_map_check``
+     - waiting requests per port equal to a reference count of 7 at most, each taken within one visit round, one report per taken request of an illegal map and none otherwise
 
 Continuous integration
 ----------------------

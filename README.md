@@ -206,10 +206,6 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
-- In the large build, two requests that arm the address map check within one
-  visit of the ports share the reports of the ports not yet visited, so class
-  9 counts fewer map events than one per illegal port and request (design
-  review, row R3-3, found by a probe).
 - `top_perf_random_small` and `top_perf_random_s2_small` fail (marked
   xfail). On the final revision (f560e9d) port 0 reaches 89.5% of the
   activate bound against the 90% target on seed 1 (port 1 91.7%), and 87.8%
