@@ -1034,7 +1034,7 @@ fault was not run.
    * - R3-3
      - Large build, the map of every port illegal, and two UPDATE writes back to back. The second request re-arms the ports that the check has not yet visited for the first, so each of them is reported once for both requests. A probe on the register bench counted 10 events in class 9, where one report per illegal port and request gives 16, and then 8 for a third write alone. The small build visits both ports within two cycles of a write, before the next write can complete, and counted 4 of 4. The map check is older than this change.
      - low
-     - Fixed. Each port counts its waiting requests (up to 7, as the register document states) and every visit takes one, so each request gets its own report. ``a_waiting_count``, ``a_waiting_taken``, ``a_report_per_request`` and ``a_report_needs_request`` in ``chw_csr_map_check_checker`` tie each report to one taken request.
+     - Fixed. Each port counts its waiting requests (up to 7, as the register document states) and every visit takes one, so each request gets its own report. A run of more than 10 requests as close as APB allows can find 7 waiting and share a report, as the register document states, because the check reports at most one port per cycle. ``a_waiting_count``, ``a_waiting_taken``, ``a_report_per_request`` and ``a_report_needs_request`` in ``chw_csr_map_check_checker`` tie each report to one taken request.
      - ``csr_regs_large`` (runs of 2, 10 and 16 back-to-back requests with every map illegal)
    * - R3-4
      - An UPDATE of channel 0 in the cycle its running update commits, and one in the cycle after.

@@ -511,7 +511,7 @@ A training failure is reported per PC. KIND is 1 for a WDQS-to-CK alignment, 2 f
 Illegal configuration
 ---------------------
 
-Three settings are refused or reported in class 9. A device whose DEV_ARFM bit is 0 knows only ARFM level 0 (HBM3 operations chapter, Table 37). While DEV_ARFM is 0 the level passed to reconfiguration is 0, whatever LEVEL holds. An ARFM request for another level is then dropped and logged, and so is an INIT_REQ write while LEVEL holds another level. The address map of a port is checked when software sets INIT_REQ or sets a bit of UPDATE. A map is illegal when two DRAM line-address bits select the same line-address bit, or a select is at or above the build's line-address width. The check takes up to 12 cycles, reports each illegal port once per request, and does not stop the request. The ports are checked one per cycle in turn, so in the large build a request can come while an earlier one still waits for some ports. Each port keeps up to 7 waiting requests and checks them one per visit, 8 cycles apart, so a report comes within 12 cycles plus 8 for each earlier request still waiting on its port, and within 60 cycles at most. A run of up to 10 requests as close as APB allows is reported in full. A request that finds 7 requests already waiting on a port gets no report of its own for that port. MAP_STATUS shows the result of the check at any time, so software can read it before starting initialization.
+Three settings are refused or reported in class 9. A device whose DEV_ARFM bit is 0 knows only ARFM level 0 (HBM3 operations chapter, Table 37). While DEV_ARFM is 0 the level passed to reconfiguration is 0, whatever LEVEL holds. An ARFM request for another level is then dropped and logged, and so is an INIT_REQ write while LEVEL holds another level. The address map of a port is checked when software sets INIT_REQ or sets a bit of UPDATE. A map is illegal when two DRAM line-address bits select the same line-address bit, or a select is at or above the build's line-address width. The check takes up to 12 cycles, reports each illegal port once per request, and does not stop the request. The ports are checked one per cycle in turn, so in the large build a request can come while an earlier one still waits for some ports. Each port keeps up to 7 waiting requests and checks them one per visit, 8 cycles apart, so a report comes within 12 cycles plus 8 for each earlier request still waiting on its port, and within 60 cycles at most. A run of up to 10 requests as close as APB allows is reported in full. A request that finds 7 requests already waiting on a port gets no report of its own for that port. The check reports one port per cycle while APB can bring a request every third cycle, so no count could keep up with an endless run. MAP_STATUS shows the result of the check at any time, so software can read it before starting initialization.
 
 The data paths follow a read latency (MR2 OP[7:0]) of 4 to 63 and a write latency (MR1 OP[4:0]) of 4 to 31. The MR1 and MR2 shadows are checked as they stand in the access cycle of each write that sets INIT_REQ or a bit of UPDATE.
 
