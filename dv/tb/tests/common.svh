@@ -166,6 +166,8 @@ task automatic run_named_test(string name);
     "update_copy": test_update_copy();
     "review3_merge_hold": test_review3_merge_hold();
     "review3_refused_ctrl": test_review3_refused_ctrl();
+    "ecc_count_stream": test_ecc_count_stream();
+    "map_check_back_to_back": test_map_check_back_to_back();
     default: run_review2_test(name);
   endcase
 endtask
