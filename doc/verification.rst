@@ -223,6 +223,30 @@ and leave the channel and the pattern in LAST. Both status bits must be set in
 IRQ_STATUS. A copy that expected the line address before mapping and the AERR
 bits in reverse order failed 22 checks.
 
+``top_ecc_count_stream_*`` and ``top_ecc_count_uncorr_*`` write 64 random
+lines on every port, fail one read pin of chosen ports for every burst, and on
+the others of the uncorr runs two pins whose flips the RS check in the
+testbench calls uncorrectable. Every port then reads its lines twice at full
+rate, all ports at once, in bursts of 16 lines. The expected ECC_CORR and
+ECC_UNCORR counts are the bursts that the channel models sent on those ports,
+which must also be two per line read. The reference model checks the
+corrected data and expects every beat of a two-pin port poisoned. On revision
+731b291 the small build counted 366 of 512 corrected bursts and the large
+build (a pin failed on every port) 1,512 of 2,048, where two reports of one
+cycle are merged into one.
+
+``top_map_check_back_to_back_*`` makes the map of every port illegal, with
+DRAM line-address bits 0 and 1 selecting the same bit, and then writes
+INIT_REQ and UPDATE, one UPDATE, two UPDATEs and three UPDATEs on consecutive
+APB accesses. A last case leaves only the highest port illegal and writes two
+UPDATEs, so LAST must name that port. ERR_COUNT9 is read back to back after
+the last write of each case. Every read formed 14 cycles or more after that
+write's access cycle (12 for the check and 2 for the log) must show one event
+per illegal port and request, the count must not change in the next 300
+cycles, and LAST must hold detail 2 and an illegal port. On revision 731b291
+the small build passed and the large build counted 10 of 16, 8 of 8, 10 of
+16, 12 of 24 and 1 of 2, the case of row R3-3 of the design review.
+
 ``top_bank_group_small`` commits T_BG_SEL with BA1 and BA0 as the bank-group
 bits, then BA0 and BA3, and hands the same selection to the channel model,
 which checks tCCDS, tCCDL, tWTRS and tWTRL on the groups it forms. Sequential
