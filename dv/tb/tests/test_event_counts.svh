@@ -3,6 +3,8 @@
 // ---------------------------------------------------------------------------
 // ECC events under streaming reads
 
+localparam longint COUNT_MAX = 16'hFFFF;
+
 function automatic bit [31:0] port_mask_all();
   return (32'(1) << NUM_PORTS) - 1;
 endfunction
@@ -29,7 +31,7 @@ endfunction
 // DRAM of a single-pin port is one ECC_CORR event and each burst of a
 // double-pin port one ECC_UNCORR event, returned poisoned. The expected counts
 // are the bursts that the channel models sent, which must also be two per line
-// that the masters read.
+// that the masters read, up to the counters' saturation at 0xFFFF.
 task automatic test_ecc_count_stream();
   bit [31:0] single_ports;
   bit [31:0] double_ports;
@@ -119,8 +121,8 @@ task automatic test_ecc_count_stream();
       tb_fail($sformatf(
               "port %0d: %0d poisoned beats expected but not seen", p, model.expect_poison[p]));
   end
-  if (want_corrected > 16'hFFFF || want_uncorrectable > 16'hFFFF)
-    tb_fail("expected counts beyond the 16-bit counter, lower +LINES or +ROUNDS");
+  if (want_corrected > COUNT_MAX) want_corrected = COUNT_MAX;
+  if (want_uncorrectable > COUNT_MAX) want_uncorrectable = COUNT_MAX;
 
   err_count(EVT_ECC_CORR, corrected);
   err_count(EVT_ECC_UNCORR, uncorrectable);
