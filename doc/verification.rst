@@ -235,7 +235,8 @@ corrected data and expects every beat of a two-pin port poisoned. On revision
 build (a pin failed on every port) 1,512 of 2,048, where two reports of one
 cycle are merged into one. ``top_ecc_count_saturate_small`` reads 17 rounds of
 1,024 lines on both ports, 69,632 corrected bursts, and expects ECC_CORR to
-stop at 0xFFFF. On 731b291 it read 49,355.
+stop at 0xFFFF. On 731b291 it read 49,355. The mixed runs add a write burst
+of as many other lines behind every read burst.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes

@@ -31,12 +31,15 @@ endfunction
 // DRAM of a single-pin port is one ECC_CORR event and each burst of a
 // double-pin port one ECC_UNCORR event, returned poisoned. The expected counts
 // are the bursts that the channel models sent, which must also be two per line
-// that the masters read, up to the counters' saturation at 0xFFFF.
+// that the masters read, up to the counters' saturation at 0xFFFF. With +MIX
+// every read burst is followed by a write burst of as many other lines.
 task automatic test_ecc_count_stream();
   bit [31:0] single_ports;
   bit [31:0] double_ports;
   int lines;
   int rounds;
+  bit mix;
+  bit [AXI_ADDR_BITS-1:0] write_addr;
   int lines_read[NUM_PORTS];
   longint ui_start[NUM_PORTS];
   longint bursts_sent[NUM_PORTS];
@@ -55,6 +58,7 @@ task automatic test_ecc_count_stream();
   void'($value$plusargs("DOUBLE_PORTS=%h", double_ports));
   void'($value$plusargs("LINES=%d", lines));
   void'($value$plusargs("ROUNDS=%d", rounds));
+  mix = $test$plusargs("MIX");
   single_ports &= port_mask_all();
   double_ports &= port_mask_all() & ~single_ports;
 
@@ -97,6 +101,10 @@ task automatic test_ecc_count_stream();
         ));
         lines_read[p] += count;
         if (double_ports[p]) model.expect_poison[p] += count;
+        if (mix) begin
+          write_addr = AXI_ADDR_BITS'(longint'(lines + n) << LINE_OFFSET_BITS);
+          masters[p].submit(make_burst(p, 1, AXI_ID_BITS'(n / 16 % 16), write_addr, count - 1));
+        end
       end
     end
   end

@@ -78,7 +78,7 @@ and the reference model every response in all of them. A test name ending in
 | Initialization after the programmed power-up wait | `chw_recfg_lane` | `top_init_*`, `top_pwr_up_wait_*` |
 | Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set copied at the request, RL and WL switched at the commit and checked against the data paths' range, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
 | ARFM level change once RAA is zero everywhere, the same level on every channel, and a request during a change kept for the next | `chw_recfg_arfm` | `top_arfm_change_*`, `top_arfm_retarget_*` |
-| Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned, switched on or off per channel by an update | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`) | `top_ecc_pins_*`, `top_ecc_off_*`, `top_poison_partial_*`, `top_ecc_update_*`, `top_ecc_count_stream_*`, `top_ecc_count_uncorr_*` |
+| Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned, switched on or off per channel by an update | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`) | `top_ecc_pins_*`, `top_ecc_off_*`, `top_poison_partial_*`, `top_ecc_update_*`, `top_ecc_count_*` |
 | Write DBIac with its own state, and read DBI decode that follows the device's state resets (MRS, write-to-read turnaround, SRX, RESET_n) | `chw_wdp`, `chw_rdp` | `top_turnaround_*`, `top_dbi_srx_*`, `top_points_dbi_reset_small`, `top_dbi_train_*` |
 | DPAR generated on writes and checked on reads, DERR logged | `chw_wdp`, `chw_rdp`, `chw_csr` | `top_dpar_dbi_*`, `top_points_dpar_write_small` |
 | APB4 registers with one wait state, shadow timing set, MR shadows, error counters and logs, sticky status with enables and one interrupt, C header `sw/chw_hbmc_regs.h` | `chw_csr` | `top_apb_*`, `top_dpar_dbi_*`, `top_review_apb_release_*` |
