@@ -243,10 +243,12 @@ DRAM line-address bits 0 and 1 selecting the same bit, and then writes
 INIT_REQ and UPDATE, one UPDATE, two UPDATEs and three UPDATEs on consecutive
 APB accesses. A last case leaves only the highest port illegal and writes two
 UPDATEs, so LAST must name that port. ERR_COUNT9 is read back to back after
-the last write of each case. Every read formed 14 cycles or more after that
-write's access cycle (12 for the check and 2 for the log) must show one event
-per illegal port and request, the count must not change in the next 300
-cycles, and LAST must hold detail 2 and an illegal port. On revision 731b291
+the last write of each case. Every read formed late enough after that write's
+access cycle must show one event per illegal port and request. That is 12
+cycles for the check, one round of port visits (NUM_PORTS cycles) for each
+earlier request of the run, and 2 cycles for the log, so 14 cycles for a
+single request and 30 for three in the large build. The count must not change
+in the next 300 cycles, and LAST must hold detail 2 and an illegal port. On revision 731b291
 the small build passed and the large build counted 10 of 16, 8 of 8, 10 of
 16, 12 of 24 and 1 of 2, the case of row R3-3 of the design review.
 

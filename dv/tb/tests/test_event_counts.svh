@@ -174,10 +174,15 @@ task automatic make_map_default(int port);
 endtask
 
 // Reads ERR_COUNT9 back to back from the return of the last request's write.
-// A report comes at most MAP_CHECK_CYCLES after that write's access cycle and
-// is seen two cycles after it, so every read whose word is formed from then on
-// must hold the full count. A read 300 cycles later must hold the same.
-task automatic check_map_reports(int base, int want_delta, bit [31:0] illegal_ports, string what);
+// The ports are checked one per cycle in turn, and a port takes one waiting
+// request per visit, so the last of a run of requests is reported at most
+// MAP_CHECK_CYCLES plus one round of visits per earlier request after that
+// write's access cycle, and seen two cycles after that. Every read whose word
+// is formed from then on must hold the full count, and a read 300 cycles
+// later must hold the same.
+task automatic check_map_reports(int base, int want_delta, int requests, bit [31:0] illegal_ports,
+                                 string what);
+  int deadline;
   longint write_cycle;
   int offset;
   int value;
@@ -185,6 +190,7 @@ task automatic check_map_reports(int base, int want_delta, bit [31:0] illegal_po
   bit [31:0] raw;
   bit [31:0] last;
   bit late;
+  deadline = MAP_CHECK_CYCLES + NUM_PORTS * (requests - 1) + 2;
   write_cycle = cycle;
   done_offset = -1;
   late = 0;
@@ -197,7 +203,7 @@ task automatic check_map_reports(int base, int want_delta, bit [31:0] illegal_po
     offset = int'(cycle - write_cycle);
     if (value == base + want_delta && done_offset < 0) done_offset = offset;
     if (!late && (value > base + want_delta ||
-                  (offset >= MAP_CHECK_CYCLES + 2 && value != base + want_delta))) begin
+                  (offset >= deadline && value != base + want_delta))) begin
       late = 1;
       tb_fail($sformatf(
               "%s: ERR_COUNT9 rose by %0d at cycle %0d after the last request, expected %0d",
@@ -207,7 +213,7 @@ task automatic check_map_reports(int base, int want_delta, bit [31:0] illegal_po
               want_delta
               ));
     end
-  end while (offset < 3 * MAP_CHECK_CYCLES);
+  end while (offset < deadline + 2 * MAP_CHECK_CYCLES);
   if (done_offset >= 0)
     $display(
         "tb_hbmc: %s: ERR_COUNT9 rose by %0d of %0d, complete at cycle %0d after the last request",
@@ -267,21 +273,21 @@ task automatic test_map_check_back_to_back();
   err_count(EVT_ILLEGAL_CFG, base);
   apb.write(REG_CTRL, CTRL_INIT_REQ | CTRL_ECC_EN);
   apb.write(REG_UPDATE, all_channels);
-  check_map_reports(base, 2 * ports, port_mask_all(), "INIT_REQ and UPDATE");
+  check_map_reports(base, 2 * ports, 2, port_mask_all(), "INIT_REQ and UPDATE");
   wait_status(STATUS_INIT_DONE, STATUS_INIT_DONE, 50_000, "initialization");
   wait_updates_done();
 
   // One UPDATE alone
   err_count(EVT_ILLEGAL_CFG, base);
   apb.write(REG_UPDATE, all_channels);
-  check_map_reports(base, ports, port_mask_all(), "one UPDATE");
+  check_map_reports(base, ports, 1, port_mask_all(), "one UPDATE");
   wait_updates_done();
 
   // Two UPDATEs
   err_count(EVT_ILLEGAL_CFG, base);
   apb.write(REG_UPDATE, all_channels);
   apb.write(REG_UPDATE, all_channels);
-  check_map_reports(base, 2 * ports, port_mask_all(), "two UPDATEs");
+  check_map_reports(base, 2 * ports, 2, port_mask_all(), "two UPDATEs");
   wait_updates_done();
 
   // Three UPDATEs
@@ -289,7 +295,7 @@ task automatic test_map_check_back_to_back();
   apb.write(REG_UPDATE, all_channels);
   apb.write(REG_UPDATE, all_channels);
   apb.write(REG_UPDATE, all_channels);
-  check_map_reports(base, 3 * ports, port_mask_all(), "three UPDATEs");
+  check_map_reports(base, 3 * ports, 3, port_mask_all(), "three UPDATEs");
   wait_updates_done();
 
   // Only the highest port illegal
@@ -301,6 +307,6 @@ task automatic test_map_check_back_to_back();
   err_count(EVT_ILLEGAL_CFG, base);
   apb.write(REG_UPDATE, all_channels);
   apb.write(REG_UPDATE, all_channels);
-  check_map_reports(base, 2, 32'(1) << (NUM_PORTS - 1), "two UPDATEs, one illegal port");
+  check_map_reports(base, 2, 2, 32'(1) << (NUM_PORTS - 1), "two UPDATEs, one illegal port");
   wait_updates_done();
 endtask
