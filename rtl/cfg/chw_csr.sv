@@ -544,6 +544,7 @@ module chw_csr
   // Error logs
 
   logic [EVENT_CLASSES-1:0][EVENT_SOURCES-1:0] event_valid;
+  logic [EVENT_CLASSES-1:0][EVENT_SOURCES-1:0] event_double;
   logic [EVENT_CLASSES-1:0][EVENT_SOURCES-1:0][SOURCE_BITS-1:0] event_source;
   logic [EVENT_CLASSES-1:0][EVENT_SOURCES-1:0][DETAIL_BITS-1:0] event_detail;
   logic [EVENT_CLASSES-1:0][COUNT_BITS-1:0] log_count;
@@ -554,6 +555,7 @@ module chw_csr
 
   always_comb begin
     event_valid  = '0;
+    event_double = '0;
     event_detail = '0;
     for (int event_class = 0; event_class < EVENT_CLASSES; event_class++) begin
       for (int source = 0; source < EVENT_SOURCES; source++) begin
@@ -561,13 +563,17 @@ module chw_csr
       end
     end
 
+    // Bit 1 of a read count is a second burst in the cycle
     for (int port = 0; port < NUM_PORTS; port++) begin
-      event_valid[EVT_ECC_CORR][port] = rdp_csr_events[port].ecc_corrected;
-      event_valid[EVT_ECC_UNCORR][port] = rdp_csr_events[port].ecc_uncorrectable;
-      event_valid[EVT_RMW_UNCORR][port] = rdp_csr_events[port].rmw_uncorrectable;
-      event_valid[EVT_DPAR][port] = rdp_csr_events[port].dpar_error;
-      event_valid[EVT_DBI][port] = rdp_csr_events[port].dbi_error;
-      event_valid[EVT_SEV][port] = rdp_csr_events[port].sev_valid;
+      {event_double[EVT_ECC_CORR][port], event_valid[EVT_ECC_CORR][port]} =
+          rdp_csr_events[port].ecc_corrected;
+      {event_double[EVT_ECC_UNCORR][port], event_valid[EVT_ECC_UNCORR][port]} =
+          rdp_csr_events[port].ecc_uncorrectable;
+      {event_double[EVT_RMW_UNCORR][port], event_valid[EVT_RMW_UNCORR][port]} =
+          rdp_csr_events[port].rmw_uncorrectable;
+      {event_double[EVT_DPAR][port], event_valid[EVT_DPAR][port]} = rdp_csr_events[port].dpar_error;
+      {event_double[EVT_DBI][port], event_valid[EVT_DBI][port]} = rdp_csr_events[port].dbi_error;
+      {event_double[EVT_SEV][port], event_valid[EVT_SEV][port]} = rdp_csr_events[port].sev_reported;
       event_detail[EVT_ECC_CORR][port] = DETAIL_BITS'(rdp_csr_events[port].line);
       event_detail[EVT_ECC_UNCORR][port] = DETAIL_BITS'(rdp_csr_events[port].line);
       event_detail[EVT_RMW_UNCORR][port] = DETAIL_BITS'(rdp_csr_events[port].line);
@@ -630,6 +636,7 @@ module chw_csr
         .clk         (clk),
         .rst_n       (rst_n),
         .event_valid (event_valid[event_class]),
+        .event_double(event_double[event_class]),
         .event_source(event_source[event_class]),
         .event_detail(event_detail[event_class]),
         .count_clear (count_clear[event_class]),

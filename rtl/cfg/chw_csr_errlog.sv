@@ -1,8 +1,10 @@
 // Error log of one event class: saturating counter and last source
 //
-// Events from up to eight sources are reduced in a first stage to a count
-// and the lowest-indexed source with its detail. The second stage adds the
-// count to a saturating counter and records the source in the LAST register.
+// Each of up to eight sources reports one or two events per cycle (a second
+// event sets event_double with event_valid). A first stage counts the valid and
+// double flags apart and picks the lowest-indexed source with its detail. The
+// second stage adds both counts to a saturating counter and records the source
+// in the LAST register.
 module chw_csr_errlog
   import chw_csr_pkg::*;
 #(
@@ -11,6 +13,7 @@ module chw_csr_errlog
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic [    SOURCES-1:0]                  event_valid,
+    input  logic [    SOURCES-1:0]                  event_double,
     input  logic [    SOURCES-1:0][SOURCE_BITS-1:0] event_source,
     input  logic [    SOURCES-1:0][DETAIL_BITS-1:0] event_detail,
     input  logic [COUNT_BYTES-1:0]                  count_clear,
@@ -20,16 +23,20 @@ module chw_csr_errlog
     output logic                                    log_event
 );
 
-  localparam int INC_BITS = $clog2(SOURCES + 1);
+  localparam int FLAG_COUNT_BITS = $clog2(SOURCES + 1);
+  localparam int INC_BITS = $clog2(2 * SOURCES + 1);
   localparam logic [COUNT_BITS-1:0] COUNT_MAX = '1;
   localparam int CLEAR_CHOICES = 2 ** COUNT_BYTES;
 
-  logic [INC_BITS-1:0] reduce_count;
+  logic [FLAG_COUNT_BITS-1:0] reduce_count;
+  logic [FLAG_COUNT_BITS-1:0] reduce_double;
   logic [SOURCE_BITS-1:0] reduce_source;
   logic [DETAIL_BITS-1:0] reduce_detail;
 
   logic reduce_valid_q;
-  logic [INC_BITS-1:0] reduce_count_q;
+  logic [FLAG_COUNT_BITS-1:0] reduce_count_q;
+  logic [FLAG_COUNT_BITS-1:0] reduce_double_q;
+  logic [INC_BITS-1:0] increment;
   logic [SOURCE_BITS-1:0] reduce_source_q;
   logic [DETAIL_BITS-1:0] reduce_detail_q;
 
@@ -42,9 +49,11 @@ module chw_csr_errlog
   // Reduce sources
   always_comb begin
     reduce_count  = '0;
+    reduce_double = '0;
     reduce_source = '0;
     reduce_detail = '0;
     for (int source = SOURCES - 1; source >= 0; source--) begin
+      reduce_double = reduce_double + FLAG_COUNT_BITS'(event_double[source]);
       if (event_valid[source]) begin
         reduce_count  = reduce_count + 1'b1;
         reduce_source = event_source[source];
@@ -55,11 +64,13 @@ module chw_csr_errlog
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reduce_valid_q <= 1'b0;
-      reduce_count_q <= '0;
+      reduce_valid_q  <= 1'b0;
+      reduce_count_q  <= '0;
+      reduce_double_q <= '0;
     end else begin
-      reduce_valid_q <= |event_valid;
-      reduce_count_q <= reduce_count;
+      reduce_valid_q  <= |event_valid;
+      reduce_count_q  <= reduce_count;
+      reduce_double_q <= reduce_double;
     end
   end
 
@@ -78,14 +89,18 @@ module chw_csr_errlog
   // A clear in the same cycle as an event keeps that event's count. Each byte
   // of the counter is cleared by its own strobe. The clear strobes come late
   // from the APB address decode, so the sum is formed for every combination
-  // of cleared bytes and the strobes only select one.
+  // of cleared bytes and the strobes only select one. The two counts are
+  // added here rather than in the first stage, which starts at the read data
+  // paths of other units.
+  assign increment = INC_BITS'(reduce_count_q) + INC_BITS'(reduce_double_q);
+
   always_comb begin
     for (int choice = 0; choice < CLEAR_CHOICES; choice++) begin
       for (int lane = 0; lane < COUNT_BYTES; lane++) begin
         count_base[choice][8*lane+:8] = choice[lane] ? 8'd0 : count_q[8*lane+:8];
       end
-      count_sum[choice] = (count_base[choice] > (COUNT_MAX - COUNT_BITS'(reduce_count_q))) ?
-          COUNT_MAX : count_base[choice] + COUNT_BITS'(reduce_count_q);
+      count_sum[choice] = (count_base[choice] > (COUNT_MAX - COUNT_BITS'(increment))) ?
+          COUNT_MAX : count_base[choice] + COUNT_BITS'(increment);
     end
   end
 

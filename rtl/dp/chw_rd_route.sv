@@ -2,7 +2,8 @@
 // paired into lines in a small table of flops and leave through a two-entry
 // completion queue, one line per cycle into the ROB's only write port. RMW
 // fills and training reads share a RAM queue, one half per cycle. Each burst
-// with an error gives one event report, and reports leave one per cycle.
+// with an error gives one event report. Reports leave one per cycle, and two of
+// one cycle that find no room for both share an entry with a count per class.
 module chw_rd_route
   import chw_pkg::*;
   import chw_dp_pkg::*;
@@ -102,6 +103,11 @@ module chw_rd_route
   function automatic logic [AXI_DATA_BITS-1:0] join_halves(input logic half, input burst_dq_t data,
                                                            input burst_dq_t other);
     return half ? {data, other} : {other, data};
+  endfunction
+
+  // Thermometer count of two lane reports
+  function automatic event_count_t count_both(input logic first, input logic second);
+    return {first && second, first || second};
   endfunction
 
   function automatic logic [ASSEMBLY_ENTRIES-1:0] lowest_set(
@@ -256,34 +262,40 @@ module chw_rd_route
       logic logged;
       logged = burst_valid[i] && (burst_info[i].tag.dest != TAG_TRAIN);
       lane_events[i] = '0;
-      lane_events[i].ecc_corrected = logged && burst_corrected[i];
-      lane_events[i].ecc_uncorrectable = logged && is_rob[i] && burst_uncorrectable[i];
-      lane_events[i].rmw_uncorrectable = logged && (burst_info[i].tag.dest == TAG_RMW)
+      lane_events[i].ecc_corrected[0] = logged && burst_corrected[i];
+      lane_events[i].ecc_uncorrectable[0] = logged && is_rob[i] && burst_uncorrectable[i];
+      lane_events[i].rmw_uncorrectable[0] = logged && (burst_info[i].tag.dest == TAG_RMW)
           && burst_uncorrectable[i];
-      lane_events[i].dpar_error = logged && burst_info[i].dpar_error;
-      lane_events[i].dbi_error = logged && burst_info[i].dbi_error;
-      lane_events[i].sev_valid = logged && burst_info[i].sev_valid;
-      lane_events[i].sev_code = lane_events[i].sev_valid ? burst_info[i].sev_code : '0;
-      lane_event[i] = lane_events[i].ecc_corrected || lane_events[i].ecc_uncorrectable
-          || lane_events[i].rmw_uncorrectable || lane_events[i].dpar_error
-          || lane_events[i].dbi_error || lane_events[i].sev_valid;
+      lane_events[i].dpar_error[0] = logged && burst_info[i].dpar_error;
+      lane_events[i].dbi_error[0] = logged && burst_info[i].dbi_error;
+      lane_events[i].sev_reported[0] = logged && burst_info[i].sev_valid;
+      lane_events[i].sev_code = lane_events[i].sev_reported[0] ? burst_info[i].sev_code : '0;
+      lane_event[i] = lane_events[i].ecc_corrected[0] || lane_events[i].ecc_uncorrectable[0]
+          || lane_events[i].rmw_uncorrectable[0] || lane_events[i].dpar_error[0]
+          || lane_events[i].dbi_error[0] || lane_events[i].sev_reported[0];
       if (lane_event[i]) lane_events[i].line = burst_info[i].line;
     end
 
     merged_events = lane_events[0];
-    merged_events.ecc_corrected |= lane_events[1].ecc_corrected;
-    merged_events.ecc_uncorrectable |= lane_events[1].ecc_uncorrectable;
-    merged_events.rmw_uncorrectable |= lane_events[1].rmw_uncorrectable;
-    merged_events.dpar_error |= lane_events[1].dpar_error;
-    merged_events.dbi_error |= lane_events[1].dbi_error;
-    merged_events.sev_valid |= lane_events[1].sev_valid;
-    if (!lane_events[0].sev_valid) merged_events.sev_code = lane_events[1].sev_code;
+    merged_events.ecc_corrected =
+        count_both(lane_events[0].ecc_corrected[0], lane_events[1].ecc_corrected[0]);
+    merged_events.ecc_uncorrectable =
+        count_both(lane_events[0].ecc_uncorrectable[0], lane_events[1].ecc_uncorrectable[0]);
+    merged_events.rmw_uncorrectable =
+        count_both(lane_events[0].rmw_uncorrectable[0], lane_events[1].rmw_uncorrectable[0]);
+    merged_events.dpar_error =
+        count_both(lane_events[0].dpar_error[0], lane_events[1].dpar_error[0]);
+    merged_events.dbi_error = count_both(lane_events[0].dbi_error[0], lane_events[1].dbi_error[0]);
+    merged_events.sev_reported =
+        count_both(lane_events[0].sev_reported[0], lane_events[1].sev_reported[0]);
+    if (!lane_events[0].sev_reported[0]) merged_events.sev_code = lane_events[1].sev_code;
     if (!lane_event[0]) merged_events.line = lane_events[1].line;
   end
 
   // Reports leave one per cycle. When the queue cannot take two in a cycle,
-  // which only a run of errors on nearly every burst causes, the two are
-  // merged into one so that no event class is lost.
+  // which only a run of errors on nearly every burst causes, the two go into
+  // one entry that counts both bursts of each class and names the line of
+  // lane 0.
   always_comb begin
     logic room_for_two;
     room_for_two = (int'(event_count) + int'(event_count != '0)) <= (EVENT_DEPTH - 2);

@@ -419,15 +419,21 @@ package chw_pkg;
   } pwr_status_t;
 
   // ---------------------------------------------------------------------------
-  // Error and event reports, one cycle pulses to chw_csr
+  // Error and event reports to chw_csr, counted in bursts per cycle
+
+  // Two bursts can report one class in a cycle. The count is thermometer
+  // coded (2'b01 one burst, 2'b11 two), so bit 0 is the class's valid and
+  // the error log adds the bits without decoding them.
+  localparam int EVENT_COUNT_BITS = 2;
+  typedef logic [EVENT_COUNT_BITS-1:0] event_count_t;
 
   typedef struct packed {
-    logic ecc_corrected;
-    logic ecc_uncorrectable;
-    logic rmw_uncorrectable;
-    logic dpar_error;
-    logic dbi_error;
-    logic sev_valid;
+    event_count_t ecc_corrected;
+    event_count_t ecc_uncorrectable;
+    event_count_t rmw_uncorrectable;
+    event_count_t dpar_error;
+    event_count_t dbi_error;
+    event_count_t sev_reported;
     logic [SEV_BITS-1:0] sev_code;
     dram_line_t line;
   } rd_events_t;

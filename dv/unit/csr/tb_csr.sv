@@ -357,7 +357,7 @@ module tb_csr
       ev.rmw_uncorrectable = ($urandom_range(99) < percent);
       ev.dpar_error = ($urandom_range(99) < percent);
       ev.dbi_error = ($urandom_range(99) < percent);
-      ev.sev_valid = ($urandom_range(99) < percent);
+      ev.sev_reported = ($urandom_range(99) < percent);
       rdp_csr_events[port] = ev;
       axi_csr_decerr[port] = ($urandom_range(99) < percent);
       valid[C_ECC_CORR][port] = ev.ecc_corrected;
@@ -365,7 +365,7 @@ module tb_csr
       valid[C_RMW_UNCORR][port] = ev.rmw_uncorrectable;
       valid[C_DPAR][port] = ev.dpar_error;
       valid[C_DBI][port] = ev.dbi_error;
-      valid[C_SEV][port] = ev.sev_valid;
+      valid[C_SEV][port] = ev.sev_reported;
       valid[C_DECERR][port] = axi_csr_decerr[port];
       for (int c = C_ECC_CORR; c <= C_DBI; c++)
       last[c][port] = {1'b0, 3'(port), 3'd0, 25'(ev.line)};

@@ -17,6 +17,9 @@ module tb_rdp;
   localparam int STORM_PHASE = NUM_PHASES - 1;
   localparam int BANKS = MAX_BANKS;
   localparam int ROWS = 64;
+  localparam int READ_CLASSES = 6;
+
+  typedef int class_counts_t[READ_CLASSES];
 
   typedef struct {
     read_tag_t tag;
@@ -92,6 +95,9 @@ module tb_rdp;
   rd_events_t event_arrivals[longint][$];
   rd_events_t event_queue[$];
   int merged_reports;
+  int double_counts;
+  int events_expected[READ_CLASSES];
+  int events_seen[READ_CLASSES];
   int two_lines_in_cycle;
   half_expect_t fill_expected[$];
   half_expect_t train_expected[$];
@@ -219,6 +225,47 @@ module tb_rdp;
     bursts++;
   endfunction
 
+  // Class counts are thermometer coded in the report
+  function automatic event_count_t count_code(input int count);
+    return (count >= 2) ? 2'b11 : event_count_t'(count);
+  endfunction
+
+  function automatic class_counts_t report_counts(input rd_events_t report);
+    class_counts_t counts;
+    counts[0] = $countones(report.ecc_corrected);
+    counts[1] = $countones(report.ecc_uncorrectable);
+    counts[2] = $countones(report.rmw_uncorrectable);
+    counts[3] = $countones(report.dpar_error);
+    counts[4] = $countones(report.dbi_error);
+    counts[5] = $countones(report.sev_reported);
+    return counts;
+  endfunction
+
+  // A report lost to a controller reset is not expected at the output
+  function automatic void drop_report(input rd_events_t report);
+    class_counts_t counts;
+    counts = report_counts(report);
+    foreach (counts[c]) events_expected[c] -= counts[c];
+  endfunction
+
+  // Two reports of one cycle in one entry, the first naming the line
+  function automatic rd_events_t merge_reports(input rd_events_t first, input rd_events_t second);
+    rd_events_t merged;
+    class_counts_t first_counts;
+    class_counts_t second_counts;
+    first_counts = report_counts(first);
+    second_counts = report_counts(second);
+    merged = first;
+    merged.ecc_corrected = count_code(first_counts[0] + second_counts[0]);
+    merged.ecc_uncorrectable = count_code(first_counts[1] + second_counts[1]);
+    merged.rmw_uncorrectable = count_code(first_counts[2] + second_counts[2]);
+    merged.dpar_error = count_code(first_counts[3] + second_counts[3]);
+    merged.dbi_error = count_code(first_counts[4] + second_counts[4]);
+    merged.sev_reported = count_code(first_counts[5] + second_counts[5]);
+    if (first_counts[5] == 0) merged.sev_code = second.sev_code;
+    return merged;
+  endfunction
+
   // Outputs that the burst must produce
   function automatic void expect_burst(input burst_t burst);
     longint event_cycle;
@@ -253,13 +300,20 @@ module tb_rdp;
     logged = burst.tag.dest != TAG_TRAIN;
     burst_events = '0;
     if (logged) begin
-      burst_events.ecc_corrected = expected_corrected(burst);
-      burst_events.ecc_uncorrectable = burst.tag.dest == TAG_ROB && expected_uncorrectable(burst);
-      burst_events.rmw_uncorrectable = burst.tag.dest == TAG_RMW && expected_uncorrectable(burst);
-      burst_events.dpar_error = burst.wrong_dpar;
-      burst_events.dbi_error = burst.wrong_dbi && !burst.dbi_unchecked;
-      burst_events.sev_valid = burst.sev != 0;
+      burst_events.ecc_corrected = count_code(expected_corrected(burst));
+      burst_events.ecc_uncorrectable =
+          count_code(burst.tag.dest == TAG_ROB && expected_uncorrectable(burst));
+      burst_events.rmw_uncorrectable =
+          count_code(burst.tag.dest == TAG_RMW && expected_uncorrectable(burst));
+      burst_events.dpar_error = count_code(burst.wrong_dpar);
+      burst_events.dbi_error = count_code(burst.wrong_dbi && !burst.dbi_unchecked);
+      burst_events.sev_reported = count_code(burst.sev != 0);
       burst_events.sev_code = burst.sev;
+    end
+    begin
+      class_counts_t counts;
+      counts = report_counts(burst_events);
+      foreach (counts[c]) events_expected[c] += counts[c];
     end
     // One report per burst with an error, queued in the cycle before it can
     // first show
@@ -360,18 +414,7 @@ module tb_rdp;
       if (event_queue.size() != 0) void'(event_queue.pop_front());
       if (event_arrivals.exists(cycle)) begin
         if (event_arrivals[cycle].size() == 2 && !room_for_two) begin
-          rd_events_t merged;
-          rd_events_t second;
-          merged = event_arrivals[cycle][0];
-          second = event_arrivals[cycle][1];
-          merged.ecc_corrected |= second.ecc_corrected;
-          merged.ecc_uncorrectable |= second.ecc_uncorrectable;
-          merged.rmw_uncorrectable |= second.rmw_uncorrectable;
-          merged.dpar_error |= second.dpar_error;
-          merged.dbi_error |= second.dbi_error;
-          if (!merged.sev_valid) merged.sev_code = second.sev_code;
-          merged.sev_valid |= second.sev_valid;
-          event_queue.push_back(merged);
+          event_queue.push_back(merge_reports(event_arrivals[cycle][0], event_arrivals[cycle][1]));
           merged_reports++;
         end else begin
           for (int i = 0; i < event_arrivals[cycle].size(); i++) begin
@@ -380,12 +423,19 @@ module tb_rdp;
         end
         event_arrivals.delete(cycle);
       end
-      if (rdp_csr_events.dbi_error) dbi_events++;
-      if (rdp_csr_events.dpar_error) dpar_events++;
-      if (rdp_csr_events.sev_valid) sev_events++;
-      if (rdp_csr_events.ecc_corrected) corrected_seen++;
-      if (rdp_csr_events.ecc_uncorrectable || rdp_csr_events.rmw_uncorrectable)
-        uncorrectable_seen++;
+      begin
+        class_counts_t counts;
+        counts = report_counts(rdp_csr_events);
+        foreach (counts[c]) begin
+          events_seen[c] += counts[c];
+          if (counts[c] > 1) double_counts++;
+        end
+        if (counts[0] != 0) corrected_seen++;
+        if (counts[1] != 0 || counts[2] != 0) uncorrectable_seen++;
+        if (counts[3] != 0) dpar_events++;
+        if (counts[4] != 0) dbi_events++;
+        if (counts[5] != 0) sev_events++;
+      end
     end
 
     if (u_dut.u_route.completion_push == 2'b11) two_lines_in_cycle++;
@@ -568,6 +618,10 @@ module tb_rdp;
     phy_rd = '0;
     bus.delete();
     enable_expected.delete();
+    foreach (event_arrivals[arrival]) begin
+      foreach (event_arrivals[arrival][i]) drop_report(event_arrivals[arrival][i]);
+    end
+    foreach (event_queue[i]) drop_report(event_queue[i]);
     event_arrivals.delete();
     event_queue.delete();
     fill_expected.delete();
@@ -679,6 +733,11 @@ module tb_rdp;
     next_rmw_index = 0;
     resets = 0;
     merged_reports = 0;
+    double_counts = 0;
+    foreach (events_expected[c]) begin
+      events_expected[c] = 0;
+      events_seen[c] = 0;
+    end
     two_lines_in_cycle = 0;
     max_half_count = 0;
     storm = 1'b0;
@@ -715,23 +774,32 @@ module tb_rdp;
       run_phase(RL_SET[phase], (phase % 2 == 0) ? 95 : 60, phase % 3 == 1, phase % 4 == 2);
     end
 
+    // Every burst with an error is counted once in its class
+    foreach (events_expected[c]) begin
+      if (events_seen[c] != events_expected[c]) begin
+        errors++;
+        $error("event class %0d: %0d bursts reported, %0d expected", c, events_seen[c],
+               events_expected[c]);
+      end
+    end
+
     if (double_finish_cycles == 0 || rob_pairs_in_cycle == 0 || two_lines_in_cycle == 0
         || max_completion_count < 1
         || corrected_seen == 0 || uncorrectable_seen == 0 || dbi_events == 0 || dpar_events == 0
         || sev_events == 0 || fills == 0 || trains == 0 || resets == 0
-        || max_half_count < 40 || merged_reports == 0) begin
+        || max_half_count < 40 || merged_reports == 0 || double_counts == 0) begin
       errors++;
       $error(
-          "coverage: %0d double finishes (%0d ROB, %0d two lines), completion queue max %0d, events %0d %0d %0d %0d %0d, %0d fills, %0d training reads, %0d resets, RMW queue max %0d",
+          "coverage: %0d double finishes (%0d ROB, %0d two lines), completion queue max %0d, events %0d %0d %0d %0d %0d, %0d fills, %0d training reads, %0d resets, RMW queue max %0d, %0d merged reports, %0d counts of two",
           double_finish_cycles, rob_pairs_in_cycle, two_lines_in_cycle, max_completion_count,
           corrected_seen, uncorrectable_seen, dbi_events, dpar_events, sev_events, fills, trains,
-          resets, max_half_count);
+          resets, max_half_count, merged_reports, double_counts);
     end
     if (errors == 0) begin
       $display(
-          "TEST PASSED: %0d bursts, %0d ROB lines, %0d fills, %0d training reads, %0d double finishes, %0d with two lines, completion queue max %0d, RMW queue max %0d, %0d merged event reports",
+          "TEST PASSED: %0d bursts, %0d ROB lines, %0d fills, %0d training reads, %0d double finishes, %0d with two lines, completion queue max %0d, RMW queue max %0d, %0d merged event reports, %0d counts of two, %0d ECC_CORR events",
           bursts, rob_lines, fills, trains, double_finish_cycles, two_lines_in_cycle,
-          max_completion_count, max_half_count, merged_reports);
+          max_completion_count, max_half_count, merged_reports, double_counts, events_seen[0]);
     end else begin
       $display("TEST FAILED: %0d errors", errors);
     end
