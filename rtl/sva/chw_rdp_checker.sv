@@ -27,9 +27,43 @@ module chw_rdp_checker
     input logic [1:0] half_push,
     input logic [$clog2(HALF_QUEUE_DEPTH+1)-1:0] half_count,
     input logic route_fill_valid,
-    input logic rdp_fill_valid
+    input logic rdp_fill_valid,
+    input rd_events_t [1:0] route_lane_events,
+    input logic [1:0] route_event_push,
+    input rd_events_t [1:0] route_event_push_data,
+    input logic [$clog2(EVENT_DEPTH+1)-1:0] route_event_count,
+    input rd_events_t rdp_csr_events
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int READ_CLASSES = 6;
+
+  typedef int class_counts_t[READ_CLASSES];
+
+  // Bursts counted in one report, per class
+  function automatic class_counts_t report_counts(input rd_events_t report);
+    class_counts_t counts;
+    counts[0] = $countones(report.ecc_corrected);
+    counts[1] = $countones(report.ecc_uncorrectable);
+    counts[2] = $countones(report.rmw_uncorrectable);
+    counts[3] = $countones(report.dpar_error);
+    counts[4] = $countones(report.dbi_error);
+    counts[5] = $countones(report.sev_reported);
+    return counts;
+  endfunction
+
+  function automatic bit single_burst(input rd_events_t report);
+    class_counts_t counts;
+    counts = report_counts(report);
+    foreach (counts[c]) if (counts[c] > 1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit thermometer(input rd_events_t report);
+    return (report.ecc_corrected != 2'b10) && (report.ecc_uncorrectable != 2'b10)
+        && (report.rmw_uncorrectable != 2'b10) && (report.dpar_error != 2'b10)
+        && (report.dbi_error != 2'b10) && (report.sev_reported != 2'b10);
+  endfunction
 
   int   completion_push_count;
   logic srx_grant;
@@ -114,6 +148,75 @@ module chw_rdp_checker
         || (phy_rd.valid[lane*UI_PER_CK+:UI_PER_CK] == '1));
   end
 
+  // Event reports. Every burst's report is counted once from the lanes
+  // through the event queue to the register block.
+  class_counts_t lane_counts;
+  class_counts_t push_counts;
+  class_counts_t pop_counts;
+  longint pushed_total_q[READ_CLASSES];
+  longint popped_total_q[READ_CLASSES];
+
+  always_comb begin
+    class_counts_t lane0;
+    class_counts_t lane1;
+    class_counts_t entry0;
+    class_counts_t entry1;
+    lane0 = report_counts(route_lane_events[0]);
+    lane1 = report_counts(route_lane_events[1]);
+    entry0 = report_counts(route_event_push_data[0]);
+    entry1 = report_counts(route_event_push_data[1]);
+    pop_counts = report_counts(rdp_csr_events);
+    for (int c = 0; c < READ_CLASSES; c++) begin
+      lane_counts[c] = lane0[c] + lane1[c];
+      push_counts[c] = route_event_push[0] ? entry0[c] : 0;
+      if (route_event_push[1]) push_counts[c] += entry1[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int c = 0; c < READ_CLASSES; c++) begin
+      if (!rst_n) begin
+        pushed_total_q[c] <= 0;
+        popped_total_q[c] <= 0;
+      end else begin
+        pushed_total_q[c] <= pushed_total_q[c] + longint'(push_counts[c]);
+        popped_total_q[c] <= popped_total_q[c] + longint'(pop_counts[c]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_event_lane
+    a_lane_one_report :
+    assert property (@(posedge clk) disable iff (!rst_n) single_burst(route_lane_events[i]))
+    else $error("read burst reported more than once in a class");
+
+    a_event_entry_code :
+    assert property (@(posedge clk) disable iff (!rst_n) route_event_push[i] |-> thermometer(
+        route_event_push_data[i]
+    ))
+    else $error("event queue entry with a count that is not thermometer coded");
+  end
+
+  a_event_output_code :
+  assert property (@(posedge clk) disable iff (!rst_n) thermometer(rdp_csr_events))
+  else $error("event report with a count that is not thermometer coded");
+
+  for (genvar c = 0; c < READ_CLASSES; c++) begin : g_event_class
+    a_event_push_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) push_counts[c] == lane_counts[c])
+    else $error("class %0d: event reports pushed differ from the bursts reported", c);
+
+    a_event_no_duplicate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        popped_total_q[c] + longint'(pop_counts[c]) <= pushed_total_q[c])
+    else $error("class %0d: more reports left the event queue than entered it", c);
+
+    a_event_no_loss :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (route_event_count == '0) |-> (popped_total_q[c] == pushed_total_q[c]))
+    else $error("class %0d: event queue empty with reports pushed and not passed on", c);
+  end
+
   a_rob_halves_only_to_rob :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((route_allocate | {|route_hit[1], |route_hit[0]}) & ~route_is_rob) == '0);
@@ -123,25 +226,30 @@ endmodule
 bind chw_rdp chw_rdp_checker #(
     .LINE_POSITIONS(LINE_POSITIONS)
 ) u_chw_rdp_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cfg_timing          (cfg_timing),
-    .pack_pc_grants      (pack_pc_grants),
-    .phy_rd_en           (phy_rd_en),
-    .phy_rd              (phy_rd),
-    .start_line_q        (start_line_q),
-    .tag_push            (tag_push),
-    .tag_push_data       (tag_push_data),
-    .tag_pop             (tag_pop),
-    .tag_head_valid      (tag_head_valid),
-    .completion_push     (u_route.completion_push),
-    .completion_count    (u_route.completion_count),
-    .route_is_rob        (u_route.is_rob),
-    .route_allocate      (u_route.allocate),
-    .route_allocate_entry(u_route.allocate_entry),
-    .route_hit           (u_route.hit),
-    .half_push           (u_route.half_push),
-    .half_count          (u_route.half_count),
-    .route_fill_valid    (route_fill_valid),
-    .rdp_fill_valid      (rdp_fill_valid)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cfg_timing           (cfg_timing),
+    .pack_pc_grants       (pack_pc_grants),
+    .phy_rd_en            (phy_rd_en),
+    .phy_rd               (phy_rd),
+    .start_line_q         (start_line_q),
+    .tag_push             (tag_push),
+    .tag_push_data        (tag_push_data),
+    .tag_pop              (tag_pop),
+    .tag_head_valid       (tag_head_valid),
+    .completion_push      (u_route.completion_push),
+    .completion_count     (u_route.completion_count),
+    .route_is_rob         (u_route.is_rob),
+    .route_allocate       (u_route.allocate),
+    .route_allocate_entry (u_route.allocate_entry),
+    .route_hit            (u_route.hit),
+    .half_push            (u_route.half_push),
+    .half_count           (u_route.half_count),
+    .route_fill_valid     (route_fill_valid),
+    .rdp_fill_valid       (rdp_fill_valid),
+    .route_lane_events    (u_route.lane_events),
+    .route_event_push     (u_route.event_push),
+    .route_event_push_data(u_route.event_push_data),
+    .route_event_count    (u_route.event_count),
+    .rdp_csr_events       (rdp_csr_events)
 );
