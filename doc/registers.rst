@@ -485,7 +485,7 @@ The default map puts the line address in this order, lowest bit first: BA2, BA3,
 Error logs and interrupts
 -------------------------
 
-Every event class has a 16-bit saturating counter and a LAST register that records the source and detail of the most recent event. When several sources report the same class in one cycle, the counter adds all of them and LAST keeps the lowest-numbered source. Each event also sets the class's bit in IRQ_STATUS. An event reported in cycle t is seen in the counter, LAST and IRQ_STATUS from cycle t+2. The interrupt output is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, and it changes in the same cycle as the status or enable bit that causes the change. An event in the same cycle as a write that clears its status bit or its counter is not lost.
+Every event class has a 16-bit saturating counter and a LAST register that records the source and detail of the most recent event. When several sources report the same class in one cycle, the counter adds all of them and LAST keeps the lowest-numbered source. Classes 0 to 5 are counted in read bursts. Each 32-byte burst that shows the condition is one event, so a 64-byte line read with one failed pin adds 2 to ERR_COUNT0 under any traffic. Each event also sets the class's bit in IRQ_STATUS. An event reported in cycle t is seen in the counter, LAST and IRQ_STATUS from cycle t+2. The interrupt output is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, and it changes in the same cycle as the status or enable bit that causes the change. An event in the same cycle as a write that clears its status bit or its counter is not lost.
 
 =====  =================  ===================  ==========================================
 class  name               LAST source [30:28]  LAST detail [27:0]

@@ -298,9 +298,6 @@ a test, a probe, or a review of the design or of its tests.
   dropped or added by the PHY shifts the framing for good, and a dropped
   burst can hold reconfiguration (design review, row Z5). The channel model
   cannot inject such a fault.
-- ECC_CORR counts fewer events than bursts under streaming reads with a
-  failed pin, because two reports in one cycle are merged (design review,
-  row Z6).
 - After a training read the DBI check of the first UI of the next host read
   is skipped, because the read DBI mirror is unknown there, so a real DBI
   fault on that one UI is not logged.
