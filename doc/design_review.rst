@@ -969,7 +969,7 @@ chain of 12 UI selects ahead of an 8-bit count.
    * - Z6
      - ``chw_rd_route`` lines 287 to 298. Each burst with an error gives one report, and when the four-entry event queue cannot take two in a cycle the two are merged into one. Under a failed pin and streaming reads the reports arrive at 1.5 per cycle and leave at one, so the counters fall behind. A probe on port 0 (a 64-line read with pin 5 failed on all 128 bursts) counted 98 in ECC_CORR. The interface document says only that a corrected read is counted, and ``top_ecc_pins_*`` expects at least one count per read.
      - low
-     - Fixed. An event queue entry carries a count of 0 to 2 per class, thermometer coded, so two reports of one cycle that find no room for both share an entry and are both counted. The entry keeps the line of the first lane, as before. Each error log counts the second events of its sources beside the first ones and adds the two counts in its counter stage, which starts at its own registers, so the paths from the read data paths are no longer and the latency is unchanged. The register document gives the unit (one event per 32-byte burst). The change adds 6 bits to each of the four queue entries of a PC and a 4-bit register to each error log of classes 0 to 5. Unit synthesis for speed gave a shortest period of 1237 ps for ``chw_rdp`` (1242 ps before) and 622 ps for ``chw_csr`` (627 ps before).
+     - Fixed. An event queue entry carries a count of 0 to 2 per class, thermometer coded, so two reports of one cycle that find no room for both share an entry and are both counted. The entry keeps the line of the first lane, as before. Each error log counts the second events of its sources beside the first ones and adds the two counts in its counter stage, which starts at its own registers, so the paths from the read data paths are no longer and the latency is unchanged. The register document gives the unit (one event per 32-byte burst). The probe of the failing case, run again on the small build and not kept, counts 128. The change adds 6 bits to each of the four queue entries of a PC and a 4-bit register to each error log of classes 0 to 5. Unit synthesis for speed gave a shortest period of 1237 ps for ``chw_rdp`` (1242 ps before) and 622 ps for ``chw_csr`` (627 ps before).
      - ``rdp_capture_route*``, whose bench checks the counts of every report and the total of each class; ``a_event_push_exact``, ``a_event_no_duplicate``, ``a_event_no_loss``, ``a_lane_one_report``, ``a_event_entry_code`` and ``a_event_output_code`` in the read path checker; ``a_count_adds_presented``, ``a_count_saturates_on_events`` and ``a_double_has_valid`` in the error log checker; ``top_ecc_pins_*``. The top-level test of the exact count is written separately from the register document
    * - Z7
      - A deskew sweep of a PC ends in the same cycle as a WDQS-to-CK alignment of its channel, and both report to the same port's result, where the alignment's report wins.
