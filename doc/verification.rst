@@ -104,7 +104,7 @@ Test levels
      - the rounding corner cases, tFAW, every Table 32 pairing, tRREFD across PCs, REF beside a column command, MRS spacing, power commands, throughput, random sources; also run into the channel model
    * - ``dp.list``
      - RS codec, ``chw_wdp``, ``chw_rdp``
-     - every single-pin error and 600 double errors against reedsolo, WL and RL placement at many values, DBIac and its resets, DPAR, completion-FIFO pressure, RMW routing
+     - every single-pin error and 600 double errors against reedsolo, WL and RL placement at many values, DBIac and its resets, DPAR, completion-FIFO pressure, RMW routing, event counts per class under merged reports
    * - ``refresh.list``
      - ``chw_refresh``, ``chw_recfg``
      - REFab interrupting a round, mode switches, debt limits, the REFpb fallback to REFab, tREFI cuts from the longest value to 600 CK and updates at the highest debt in each mode, a busy SID, RAA and RFM, every Table 37 row, 1,500 short self-refresh stays on random halves against a count in CK, the power-down catch-up and its end under traffic after a wake payment, RAA relief without RFM that holds no bank while no REFab can be paid, initialization, updates, update requests made while an update runs or waits, ARFM change, the training race, reset in an MRS sequence
@@ -520,7 +520,7 @@ of unused signals and widths in the checkers of ``chw_axi_rd_split``,
      - write latency, staging slots, bursts apart on the bus, whole CK lanes, idle pins, state cleared by a DRAM reset
    * - ``chw_rdp_checker``
      - ``chw_rdp``
-     - read latency, every captured burst tagged, assembly lookup, queue overflow, DBI state reset after SRX
+     - read latency, every captured burst tagged, assembly lookup, queue overflow, DBI state reset after SRX, event counts pushed equal to the lanes' reports and every count pushed passed on once
    * - ``chw_train_checker``
      - ``chw_train``
      - MR8 handshake, WDQS runs in whole cycles, deskew window start, length and gap, candidates held until granted, one report per run
@@ -535,7 +535,7 @@ of unused signals and widths in the checkers of ``chw_axi_rd_split``,
      - APB setup and access phases, stable while waiting, wait-state bound, no write on error, request pulses, interrupt equal to status and enable
    * - ``chw_csr_errlog_checker``
      - ``chw_csr_errlog``
-     - error counts never drop, move only on an event and saturate
+     - error counts add exactly the events presented two cycles before or saturate, never drop, and move only on an event
 
 Continuous integration
 ----------------------
