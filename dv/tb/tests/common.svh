@@ -319,15 +319,19 @@ task automatic reset_dut(int cycles = 8);
   repeat (4) @(posedge clk);
 endtask
 
-task automatic wait_status(bit [31:0] mask, bit [31:0] want, int max_cycles, string what);
+// Reads STATUS until the masked bits equal want, every poll_gap cycles or back
+// to back. The bounds count a poll as its gap and two cycles, or as three
+// cycles without a gap, as the callers were written with.
+task automatic wait_status(bit [31:0] mask, bit [31:0] want, int max_cycles, string what,
+                           int poll_gap = 16);
   bit [31:0] value;
   int waited;
   waited = 0;
   forever begin
     apb.read(REG_STATUS, value);
     if ((value & mask) == want) break;
-    repeat (16) @(posedge clk);
-    waited += 18;
+    repeat (poll_gap) @(posedge clk);
+    waited += (poll_gap == 0) ? 3 : poll_gap + 2;
     if (waited > max_cycles) begin
       tb_fail($sformatf("%s: STATUS %h after %0d cycles", what, value, waited));
       break;
@@ -430,16 +434,21 @@ task automatic write_timing_set(timing_t t);
   apb.write(REG_T_BG_SEL, {28'd0, t.bg_sel[1], t.bg_sel[0]});
 endtask
 
-// Commits a timing set and the MR shadows to one channel and waits for the
-// update to finish; traffic may keep running meanwhile
-task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
-  write_timing_set(t);
+// MR shadows of one channel that match a timing set
+task automatic write_mr_shadows(int channel, timing_t t, bit [7:0] mr0);
   apb.write(reg_mr(channel, 0), mr0);
   apb.write(reg_mr(channel, 1), t.wl);
   apb.write(reg_mr(channel, 2), t.rl);
   apb.write(reg_mr(channel, 3), t.ap_wr);
   apb.write(reg_mr(channel, 4), t.ap_ras);
   apb.write(reg_mr(channel, 6), t.ap_rtp);
+endtask
+
+// Commits a timing set and the MR shadows to one channel and waits for the
+// update to finish; traffic may keep running meanwhile
+task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
+  write_timing_set(t);
+  write_mr_shadows(channel, t, mr0);
   apb.write(REG_UPDATE, 32'(1) << channel);
 
   // The controller keeps the old set until its commit, so the channel model
@@ -448,26 +457,23 @@ task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
   // or WR can come before the hand-over. RL and WL follow the MRS in the model.
   wait_busy_done(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + channel), 50_000,
                  $sformatf("update of channel %0d", channel));
+  hand_over_timing(channel, t);
+endtask
+
+// Hands a timing set to the channel model and to the tests
+function automatic void hand_over_timing(int channel, timing_t t);
   channels[channel].set_timing(t);
   channel_timing[channel] = t;
-endtask
+endfunction
 
 // Waits until the UPDATE_BUSY bit of one channel reads low and hands its timing
 // set to the channel model. Tests that make their own requests use it where
 // the bit can stay high across two updates, so it does not wait for a rise.
 task automatic finish_update(int channel, timing_t t);
-  bit [31:0] value;
-  int waited;
   repeat (4) @(posedge clk);
-  waited = 0;
-  do begin
-    apb.read(REG_STATUS, value);
-    waited += 3;
-  end while (value[STATUS_UPDATE_BUSY_SHIFT+channel] && waited < 50_000);
-  if (value[STATUS_UPDATE_BUSY_SHIFT+channel])
-    tb_fail($sformatf("update of channel %0d: STATUS %h after %0d cycles", channel, value, waited));
-  channels[channel].set_timing(t);
-  channel_timing[channel] = t;
+  wait_status(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + channel), 0, 50_000,
+              $sformatf("update of channel %0d", channel), 0);
+  hand_over_timing(channel, t);
 endtask
 
 function automatic timing_t timing_with_latency(int rl, int wl);

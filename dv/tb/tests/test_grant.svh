@@ -18,8 +18,7 @@ task automatic grant_commit_watch(int channel, timing_t t, int from_index, int m
     @(negedge clk);
     for (int k = from_index; k < decoders[channel].log.size(); k++) begin
       if (decoders[channel].log[k].kind == DEC_PREAB) begin
-        channels[channel].set_timing(t);
-        channel_timing[channel] = t;
+        hand_over_timing(channel, t);
         grant_commit_index = k;
         grant_commit_seen = 1;
         return;
@@ -34,12 +33,7 @@ endtask
 task automatic grant_update(timing_t t, bit [7:0] mr0);
   int from_index;
   write_timing_set(t);
-  apb.write(reg_mr(0, 0), mr0);
-  apb.write(reg_mr(0, 1), t.wl);
-  apb.write(reg_mr(0, 2), t.rl);
-  apb.write(reg_mr(0, 3), t.ap_wr);
-  apb.write(reg_mr(0, 4), t.ap_ras);
-  apb.write(reg_mr(0, 6), t.ap_rtp);
+  write_mr_shadows(0, t, mr0);
   from_index = decoders[0].log.size();
   apb.write(REG_UPDATE, 32'h1);
   grant_commit_watch(0, t, from_index, 20_000);

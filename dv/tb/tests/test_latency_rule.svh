@@ -140,8 +140,7 @@ task automatic test_latency_range_init();
   write_timing_set(t);
   foreach (channels[c]) begin
     latency_write_shadows(c, wl, rl);
-    channels[c].set_timing(t);
-    channel_timing[c] = t;
+    hand_over_timing(c, t);
   end
   tb_cover_pkg::hit($sformatf("latency_init_rl%0d_wl%0d", rl, wl));
   init_zeroed(4096);
@@ -213,8 +212,7 @@ task automatic latency_update_write(bit [3:0] request, bit [3:0] refuse, timing_
     seen |= busy & refuse;
     foreach (channels[c]) begin
       if (accepted[c] && !handed[c] && !busy[c]) begin
-        channels[c].set_timing(t);
-        channel_timing[c] = t;
+        hand_over_timing(c, t);
         handed[c] = 1'b1;
       end
     end

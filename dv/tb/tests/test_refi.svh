@@ -40,8 +40,7 @@ task automatic refi_commit(int refi_ck);
         timing_t t;
         t = channel_timing[c];
         t.refi = REFI_BITS'(refi_ck);
-        channels[c].set_timing(t);
-        channel_timing[c] = t;
+        hand_over_timing(c, t);
         pending[c] = 1'b0;
       end
     end

@@ -106,7 +106,6 @@ localparam int REVIEW2_SHADOW_READS = 32;
 
 task automatic test_review2_shadow_race();
   bit [31:0] status;
-  int waited;
   reset_dut();
   init_zeroed(4096);
 
@@ -119,12 +118,7 @@ task automatic test_review2_shadow_race();
     tb_fail("the update had ended before the shadow write, so the case was not reached");
     return;
   end
-  waited = 0;
-  do begin
-    apb.read(REG_STATUS, status);
-    waited += 3;
-  end while (status[STATUS_UPDATE_BUSY_SHIFT] && waited < 50_000);
-  if (status[STATUS_UPDATE_BUSY_SHIFT]) tb_fail("the update did not end");
+  wait_status(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "the update", 0);
   if (channels[0].mr_value(15) != 8'h5A) tb_fail("MR15 was not written by the update");
 
   // Two rows of bank 3 in turn, so every read needs an ACT

@@ -299,17 +299,11 @@ task automatic sched_configure();
   if (sched_timing == standard_timing()) return;
   write_timing_set(sched_timing);
   for (int c = 0; c < NUM_CHANNELS; c++) begin
-    apb.write(reg_mr(c, 0), 8'h00);
-    apb.write(reg_mr(c, 1), sched_timing.wl);
-    apb.write(reg_mr(c, 2), sched_timing.rl);
-    apb.write(reg_mr(c, 3), sched_timing.ap_wr);
-    apb.write(reg_mr(c, 4), sched_timing.ap_ras);
-    apb.write(reg_mr(c, 6), sched_timing.ap_rtp);
+    write_mr_shadows(c, sched_timing, 8'h00);
     channels[c].set_timing(looser_timing(channel_timing[c], sched_timing));
     apb.write(REG_UPDATE, 32'(1) << c);
     wait_busy_done(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + c), 50_000, "update");
-    channels[c].set_timing(sched_timing);
-    channel_timing[c] = sched_timing;
+    hand_over_timing(c, sched_timing);
   end
 endtask
 
@@ -368,10 +362,7 @@ task automatic sched_reset_in_traffic();
     if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
   end
   foreach (decoders[c]) decoders[c].act_open = 0;
-  foreach (channels[c]) begin
-    channels[c].set_timing(standard_timing());
-    channel_timing[c] = standard_timing();
-  end
+  foreach (channels[c]) hand_over_timing(c, standard_timing());
   foreach (masters[p]) begin
     masters[p].ar_q.delete();
     masters[p].aw_q.delete();
