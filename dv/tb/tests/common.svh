@@ -241,6 +241,11 @@ function automatic string id_list(axi_burst bursts[$]);
   return (text == "") ? "none" : text;
 endfunction
 
+function automatic bit any_port_busy();
+  foreach (masters[p]) if (!masters[p].idle()) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic bit port_idle(int p);
   return masters[p].idle() && model.pending_writes[p].size() == 0 &&
       model.open_reads[p].size() == 0 && !axi_vif[p].awvalid && !axi_vif[p].wvalid &&
@@ -287,8 +292,7 @@ task automatic finish_test();
   // Drain every port, bounded by the watchdog
   if (open_at_end_reason == "") begin
     do begin
-      busy = 0;
-      foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+      busy = any_port_busy();
       if (busy) @(posedge clk);
     end while (busy && cycle + 32 < watchdog_limit);
   end
@@ -495,8 +499,7 @@ task automatic wait_idle(int max_cycles, string what = "traffic");
   do begin
     @(posedge clk);
     waited++;
-    busy = 0;
-    foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+    busy = any_port_busy();
   end while (busy && waited < max_cycles);
   if (busy) begin
     foreach (masters[p])

@@ -9,11 +9,6 @@ task automatic ecc_update(bit [3:0] mask);
   foreach (channels[c]) if (mask[c]) finish_update(c, channel_timing[c]);
 endtask
 
-function automatic bit any_port_busy();
-  foreach (masters[p]) if (!masters[p].idle()) return 1'b1;
-  return 1'b0;
-endfunction
-
 task automatic read_back_all(int capacity);
   foreach (masters[p])
     for (int a = 0; a < capacity * LINE_BYTES; a += 4096)

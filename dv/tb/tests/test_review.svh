@@ -158,7 +158,7 @@ task automatic review_ap_phase(string label, int bank, int row_x, int fillers, i
 
   // A stuck window slot leaves a read open past the phase limit
   wait_idle(REVIEW_PHASE_CYCLES, label);
-  foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+  busy = any_port_busy();
   pattern = review_bank_pattern(bank, row_x, start, from_half, early_reads, reads);
   $display("tb_hbmc: %s: bank %0d:%s, %0d lines waiting at the last read of row X", label, bank,
            pattern, review_lines_waiting(sent, start, bank));
