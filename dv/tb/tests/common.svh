@@ -1,39 +1,8 @@
 // Environment, test selection and helpers shared by the tests
 
+// The channel model's standard set at tCK 0.7 ns
 function automatic timing_t standard_timing();
-  timing_t t;
-  t.rl = 16;
-  t.wl = 8;
-  t.ras_h = 95;
-  t.rp_h = 43;
-  t.rtp_h = 15;
-  t.wr_h = 46;
-  t.rc = 69;
-  t.rcdrd = 20;
-  t.rcdwr = 15;
-  t.rrd = 3;
-  t.faw = 25;
-  t.ccds = 2;
-  t.ccdl = 4;
-  t.ccdr = 3;
-  t.wtrs = 4;
-  t.wtrl = 8;
-  t.rtw = 12;
-  t.rrefd = 12;
-  t.rfcab = 372;
-  t.rfcpb = 172;
-  t.mrd = 8;
-  t.mod = 16;
-  t.rdmrs = 12;
-  t.xp = 10;
-  t.xs = 382;
-  t.refi = 5571;
-  t.ap_rtp = 8;
-  t.ap_wr = 23;
-  t.ap_ras = 48;
-  t.bg_sel[1] = 2'd3;
-  t.bg_sel[0] = 2'd2;
-  return t;
+  return hbm3_model_pkg::default_timing();
 endfunction
 
 task automatic build_environment();
