@@ -292,6 +292,58 @@ task automatic reset_dut(int cycles = 8);
   repeat (4) @(posedge clk);
 endtask
 
+// Holds rst_n low, which the caller has pulled, for 3 to 12 rising edges
+task automatic hold_reset();
+  int hold;
+  hold = $urandom_range(12, 3);
+  for (int n = 0; n < hold; n++) begin
+    @(posedge clk);
+    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
+  end
+endtask
+
+// Bursts the masters have not sent die with a reset, and the reference model
+// forgets the open ones
+function automatic void drop_unsent_bursts();
+  foreach (masters[p]) begin
+    masters[p].ar_q.delete();
+    masters[p].aw_q.delete();
+    masters[p].w_q.delete();
+    model.forget(p);
+  end
+endfunction
+
+typedef axi_burst burst_list_t[$];
+
+// A write and then a read of one line on every port, submitted in reset so
+// that they are presented from the first cycle after the release
+function automatic burst_list_t submit_first_bursts(bit [AXI_ADDR_BITS-1:0] addr,
+                                                    bit [AXI_ID_BITS-1:0] write_id,
+                                                    bit [AXI_ID_BITS-1:0] read_id);
+  burst_list_t first;
+  foreach (masters[p]) begin
+    axi_burst b;
+    b = make_burst(p, 1, write_id, addr, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+    b = make_burst(p, 0, read_id, addr, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+  end
+  return first;
+endfunction
+
+// Registers are back at their defaults after a reset, so the maps and the
+// controller start again, and the first bursts must then complete
+task automatic init_after_reset(axi_burst first[$]);
+  for (int p = 0; p < NUM_PORTS; p++) model.maps[p].set_default();
+  init_controller(0, 2048);
+  foreach (first[k]) wait_burst(first[k]);
+  foreach (first[k])
+    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
+      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+endtask
+
 // Reads STATUS until the masked bits equal want, every poll_gap cycles or back
 // to back. The bounds count a poll as its gap and two cycles, or as three
 // cycles without a gap, as the callers were written with.

@@ -939,7 +939,6 @@ task automatic test_pwr_reset();
   int per_bank;
   int stay;
   bit long_stay;
-  int hold;
   axi_burst first[$];
   bit [31:0] value;
   bit error;
@@ -974,25 +973,13 @@ task automatic test_pwr_reset();
     decoders[c].powered_down = 0;
     decoders[c].self_refresh = 0;
   end
-  hold = $urandom_range(12, 3);
-  for (int n = 0; n < hold; n++) begin
-    @(posedge clk);
-    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
-  end
+  hold_reset();
   foreach (masters[p]) model.forget(p);
   power_pd_min = 4;
   power_sr_min = 16;
 
   // Requests presented from the first cycle after the release
-  foreach (masters[p]) begin
-    axi_burst b;
-    b = make_burst(p, 1, 1, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-    b = make_burst(p, 0, 2, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-  end
+  first = submit_first_bursts(32'h40, 1, 2);
   @(negedge clk);
   rst_n = 1'b1;
   apb.transfer(0, REG_PWR_STATUS, 0, 0, value, error);
@@ -1002,12 +989,7 @@ task automatic test_pwr_reset();
   apb.check(REG_PWR_MIN, PWR_MIN_RESET, '1, "PWR_MIN after reset");
   foreach (channels[c]) apb.check(reg_pwr_count(c), 0, '1, "PWR_COUNT after reset");
 
-  for (int p = 0; p < NUM_PORTS; p++) model.maps[p].set_default();
-  init_controller(0, 2048);
-  foreach (first[k]) wait_burst(first[k]);
-  foreach (first[k])
-    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
-      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+  init_after_reset(first);
 
   // Power-down again, left by reads of the lines written after reset
   apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));

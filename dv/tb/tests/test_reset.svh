@@ -4,7 +4,6 @@ task automatic test_reset();
   axi_burst first[$];
   bit [31:0] id_value;
   bit id_error;
-  int hold;
   reset_dut();
   init_controller(0, 2048);
   foreach (masters[p]) masters[p].set_backpressure(10, 80, 4, p % 2);
@@ -17,28 +16,11 @@ task automatic test_reset();
   // Assert reset between clock edges, with bursts open on every port
   #(CLOCK_PERIOD / 3);
   rst_n = 1'b0;
-  hold  = $urandom_range(12, 3);
-  for (int n = 0; n < hold; n++) begin
-    @(posedge clk);
-    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
-  end
-  foreach (masters[p]) begin
-    masters[p].ar_q.delete();
-    masters[p].aw_q.delete();
-    masters[p].w_q.delete();
-    model.forget(p);
-  end
+  hold_reset();
+  drop_unsent_bursts();
 
   // Requests presented from the first cycle after the release
-  foreach (masters[p]) begin
-    axi_burst b;
-    b = make_burst(p, 1, 1, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-    b = make_burst(p, 0, 2, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-  end
+  first = submit_first_bursts(32'h40, 1, 2);
   @(negedge clk);
   rst_n = 1'b1;
   apb.transfer(0, REG_ID, 0, 0, id_value, id_error);
@@ -47,12 +29,7 @@ task automatic test_reset();
             ));
 
   // Registers are back at their defaults, so initialize again
-  for (int p = 0; p < NUM_PORTS; p++) model.maps[p].set_default();
-  init_controller(0, 2048);
-  foreach (first[k]) wait_burst(first[k]);
-  foreach (first[k])
-    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
-      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+  init_after_reset(first);
 
   // Traffic runs normally again
   foreach (masters[p])

@@ -74,25 +74,12 @@ task automatic test_reset_edges();
     reset_outputs_idle($sformatf("cycle %0d of reset", n));
   end
   if (apb_done) tb_fail("the APB read completed while rst_n was low");
-  foreach (masters[p]) begin
-    masters[p].ar_q.delete();
-    masters[p].aw_q.delete();
-    masters[p].w_q.delete();
-    model.forget(p);
-  end
+  drop_unsent_bursts();
 
   // A read and a write on every port, presented from the first cycle after
   // the release and without idle gaps
-  foreach (masters[p]) begin
-    axi_burst b;
-    masters[p].set_backpressure(0, 100, 0, 0);
-    b = make_burst(p, 1, 3, 32'h80, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-    b = make_burst(p, 0, 4, 32'h80, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-  end
+  foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
+  first = submit_first_bursts(32'h80, 3, 4);
   @(negedge clk);
   rst_n = 1'b1;
   release_cycle = cycle;
@@ -134,12 +121,7 @@ task automatic test_reset_edges();
   end
 
   // Registers are back at their defaults, so initialize again
-  for (int p = 0; p < NUM_PORTS; p++) model.maps[p].set_default();
-  init_controller(0, 2048);
-  foreach (first[k]) wait_burst(first[k]);
-  foreach (first[k])
-    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
-      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+  init_after_reset(first);
 
   // Traffic runs normally again, and lines written after the reset read back
   foreach (masters[p]) masters[p].set_backpressure(10, 80, 4, p % 2);

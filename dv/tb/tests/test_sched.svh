@@ -347,7 +347,6 @@ endtask
 // reset, so later reads are still compared.
 task automatic sched_reset_in_traffic();
   axi_burst first[$];
-  int hold;
   int open_bursts;
   open_bursts = 0;
   foreach (masters[p]) open_bursts += masters[p].wr_open.size() + masters[p].rd_open.size();
@@ -356,18 +355,11 @@ task automatic sched_reset_in_traffic();
   if (open_bursts == 0) tb_fail("no burst was open when the reset came");
   #(CLOCK_PERIOD / 3);
   rst_n = 1'b0;
-  hold  = $urandom_range(12, 3);
-  for (int n = 0; n < hold; n++) begin
-    @(posedge clk);
-    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
-  end
+  hold_reset();
   foreach (decoders[c]) decoders[c].act_open = 0;
   foreach (channels[c]) hand_over_timing(c, standard_timing());
+  drop_unsent_bursts();
   foreach (masters[p]) begin
-    masters[p].ar_q.delete();
-    masters[p].aw_q.delete();
-    masters[p].w_q.delete();
-    model.forget(p);
     model.set_filled(p);
     model.maps[p].set_default();
   end

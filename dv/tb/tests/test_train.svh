@@ -2081,21 +2081,8 @@ task automatic train_reset_with_access(string what);
     if (phy_delay[p] != '0)
       tb_fail($sformatf("%s: port %0d phy_delay %h in reset", what, p, phy_delay[p]));
   end
-  foreach (masters[p]) begin
-    masters[p].ar_q.delete();
-    masters[p].aw_q.delete();
-    masters[p].w_q.delete();
-    model.forget(p);
-  end
-  foreach (masters[p]) begin
-    axi_burst b;
-    b = make_burst(p, 1, 1, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-    b = make_burst(p, 0, 2, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-  end
+  drop_unsent_bursts();
+  first = submit_first_bursts(32'h40, 1, 2);
   @(negedge clk);
   rst_n = 1'b1;
   apb.transfer(0, REG_TRAIN_STATUS, 0, 0, value, error);
