@@ -411,9 +411,9 @@ endtask
 
 // Channel models start from zero bursts, which are valid codewords, so the
 // tests that do not exercise the init fill get known memory without it
-task automatic init_zeroed(longint capacity_lines);
+task automatic init_zeroed(longint capacity_lines, bit ecc = 1);
   foreach (channels[c]) channels[c].set_random_init(0, 1);
-  init_controller(0, capacity_lines);
+  init_controller(0, capacity_lines, ecc);
   for (int p = 0; p < NUM_PORTS; p++) model.set_filled(p);
 endtask
 

@@ -210,9 +210,7 @@ task automatic test_ecc_off();
   int capacity;
   capacity = 1024;
   reset_dut();
-  foreach (channels[c]) channels[c].set_random_init(0, 1);
-  init_controller(0, capacity, 0);
-  for (int p = 0; p < NUM_PORTS; p++) model.set_filled(p);
+  init_zeroed(capacity, 0);
   foreach (masters[p]) masters[p].set_backpressure(10, 80, 3, 0);
 
   random_traffic(150, 0, capacity * LINE_BYTES, 50, 8, 16);
