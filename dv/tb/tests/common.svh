@@ -589,34 +589,29 @@ task automatic random_traffic(int bursts_per_port, bit [AXI_ADDR_BITS-1:0] base,
   end
 endtask
 
-// Random data in the first lines of every port, in bursts of up to 16
-// lines. Every 32 B burst then differs from its neighbours, so a read of
-// the wrong column or row fails in the reference model.
-task automatic write_random_lines(int lines, string what = "writes of random lines");
+// The first lines of every port in bursts of up to 16 lines, written with
+// random data or read back
+task automatic first_lines_bursts(int lines, bit is_write, string what);
   foreach (masters[p]) begin
     for (int n = 0; n < lines; n += 16) begin
       int count;
       bit [AXI_ADDR_BITS-1:0] addr;
       count = (lines - n < 16) ? lines - n : 16;
       addr = AXI_ADDR_BITS'(longint'(n) << LINE_OFFSET_BITS);
-      masters[p].submit(make_burst(p, 1, (n / 16) % 16, addr, count - 1));
+      masters[p].submit(make_burst(p, is_write, AXI_ID_BITS'((n / 16) % 16), addr, count - 1));
     end
   end
   wait_idle(20 * lines + 20_000, what);
 endtask
 
-// Reads the first lines of every port back, in bursts of up to 16 lines
+// Every 32 B burst of the random data differs from its neighbours, so a read
+// of the wrong column or row fails in the reference model
+task automatic write_random_lines(int lines, string what = "writes of random lines");
+  first_lines_bursts(lines, 1, what);
+endtask
+
 task automatic read_random_lines(int lines, string what = "reads of random lines");
-  foreach (masters[p]) begin
-    for (int n = 0; n < lines; n += 16) begin
-      int count;
-      bit [AXI_ADDR_BITS-1:0] addr;
-      count = (lines - n < 16) ? lines - n : 16;
-      addr = AXI_ADDR_BITS'(longint'(n) << LINE_OFFSET_BITS);
-      void'(read_line(p, addr, (n / 16) % 16, count - 1));
-    end
-  end
-  wait_idle(20 * lines + 20_000, what);
+  first_lines_bursts(lines, 0, what);
 endtask
 
 // One random full line at each of a port's addresses
