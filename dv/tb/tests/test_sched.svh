@@ -587,17 +587,8 @@ task automatic faw_sample(timing_t t);
   start = decoders[0].log.size();
   for (int n = 0; n < 8; n++) void'(read_line(0, dram_addr(0, 8 + n, 600 + n, 0), n));
   wait_idle(5000, "tFAW sample");
-  for (int k = start; k < decoders[0].log.size(); k++)
-    if (decoders[0].log[k].kind == DEC_ACT && decoders[0].log[k].pc == 0)
-      acts.push_back(decoders[0].log[k]);
-  if (acts.size() != 8) begin
-    tb_fail($sformatf("%0d ACTs for 8 reads to closed banks", acts.size()));
-    return;
-  end
-  if (refresh_between(0, acts[0].half, acts[7].half + 1)) begin
-    tb_fail("a refresh fell into the ACT sequence");
-    return;
-  end
+  acts = eight_acts_since(start);
+  if (acts.size() == 0) return;
   $display("tb_hbmc: tRRD %0d, tFAW %0d: ACTs at +%0d +%0d +%0d +%0d, fifth at +%0d halves", t.rrd,
            t.faw, 0, acts[1].half - acts[0].half, acts[2].half - acts[0].half,
            acts[3].half - acts[0].half, acts[4].half - acts[0].half);

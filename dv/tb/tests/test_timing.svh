@@ -34,6 +34,33 @@ function automatic bit refresh_between(int pc, longint from_half, longint to_hal
       decoders[0].count(DEC_RFMPB, pc, from_half, to_half) != 0;
 endfunction
 
+typedef cmd_entry_t cmd_list_t[$];
+
+// The ACTs of PC0 from a log index on, after eight reads to closed banks. An
+// empty list means the sample failed, for a missing ACT or a refresh among
+// them.
+function automatic cmd_list_t eight_acts_since(int start);
+  cmd_list_t acts;
+  for (int k = start; k < decoders[0].log.size(); k++)
+    if (decoders[0].log[k].kind == DEC_ACT && decoders[0].log[k].pc == 0)
+      acts.push_back(decoders[0].log[k]);
+  if (acts.size() != 8) begin
+    tb_fail($sformatf("%0d ACTs for 8 reads to closed banks", acts.size()));
+    acts.delete();
+  end else if (refresh_between(0, acts[0].half, acts[7].half + 1)) begin
+    tb_fail("a refresh fell into the ACT sequence");
+    acts.delete();
+  end
+  return acts;
+endfunction
+
+// The ACT after a PRE comes at the first rising edge that tRP allows
+function automatic void check_trp(cmd_entry_t pre, cmd_entry_t act, timing_t t);
+  if (act.half != rising_at_or_after(pre.half + t.rp_h))
+    tb_fail($sformatf("ACT at PRE + %0d halves, want %0d (tRP)", act.half - pre.half,
+                      rising_at_or_after(pre.half + t.rp_h) - pre.half));
+endfunction
+
 // Closes a row after a read or a write: the first access opens row A, the
 // second one arrives after the first one's column command, so the bank
 // gets an explicit PRE and an ACT of row B. Returns the PRE and both ACTs.
@@ -117,14 +144,7 @@ task automatic test_timing_tras_trp();
           $sformatf(
           "PRE at ACT + %0d halves, want %0d (tRAS)", pre.half - act_a.half, want_pre - act_a.half
           ));
-    if (act_b.half != rising_at_or_after(pre.half + t.rp_h))
-      tb_fail($sformatf(
-              "ACT at PRE + %0d halves, want %0d (tRP)",
-              act_b.half - pre.half,
-              rising_at_or_after(
-                  pre.half + t.rp_h
-              ) - pre.half
-              ));
+    check_trp(pre, act_b, t);
   end
   if (samples == 0) tb_fail("every sample had a refresh in it");
 endtask
@@ -160,14 +180,7 @@ task automatic test_timing_twr_trp();
               pre.half - last_write,
               want_pre - last_write
               ));
-    if (act_b.half != rising_at_or_after(pre.half + t.rp_h))
-      tb_fail($sformatf(
-              "ACT at PRE + %0d halves, want %0d (tRP)",
-              act_b.half - pre.half,
-              rising_at_or_after(
-                  pre.half + t.rp_h
-              ) - pre.half
-              ));
+    check_trp(pre, act_b, t);
   end
   if (samples == 0) tb_fail("every sample had a refresh in it");
 endtask
@@ -184,17 +197,8 @@ task automatic test_timing_tfaw();
   start = decoders[0].log.size();
   for (int n = 0; n < 8; n++) void'(read_line(0, dram_addr(0, n, 500 + n, 0), n));
   wait_idle(5000);
-  for (int k = start; k < decoders[0].log.size(); k++)
-    if (decoders[0].log[k].kind == DEC_ACT && decoders[0].log[k].pc == 0)
-      acts.push_back(decoders[0].log[k]);
-  if (acts.size() != 8) begin
-    tb_fail($sformatf("%0d ACTs for 8 reads to closed banks", acts.size()));
-    return;
-  end
-  if (refresh_between(0, acts[0].half, acts[7].half + 1)) begin
-    tb_fail("a refresh fell into the ACT sequence");
-    return;
-  end
+  acts = eight_acts_since(start);
+  if (acts.size() == 0) return;
   for (int k = 1; k < acts.size(); k++) begin
     if (acts[k].half - acts[k-1].half < 2 * t.rrd)
       tb_fail(
