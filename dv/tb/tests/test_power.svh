@@ -873,13 +873,7 @@ task automatic test_pwr_sr_update();
   longint from_half;
   int srx;
   int mrs;
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(1, 1);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 8, 24, 8);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0008_1808);
-  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 1, 1));
+  reset_with_raa_levels(1, 1);
   init_zeroed(4096);
   power_watch_start();
   open_rows(4, 1);

@@ -12,6 +12,18 @@ function automatic bit [31:0] refresh_value(bit per_bank, int urgent, bit dev_rf
       (32'(dev_arfm) << REFRESH_DEV_ARFM) | ((raa ? 32'hF : 32'h0) << REFRESH_RAA_EN_SHIFT);
 endfunction
 
+// Resets with RAA levels IMT 8, MMT 24 and DEC 8 in the device and the
+// controller, REFab mode at URGENT 4 and RAA counting on
+task automatic reset_with_raa_levels(bit dev_rfm, bit dev_arfm);
+  foreach (channels[c]) begin
+    channels[c].set_device_rfm(dev_rfm, dev_arfm);
+    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 8, 24, 8);
+  end
+  reset_dut();
+  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0008_1808);
+  apb.write(REG_REFRESH, refresh_value(0, 4, dev_rfm, dev_arfm, 1));
+endtask
+
 // Keeps every port busy with reads and writes over a few rows of each bank
 task automatic background_traffic(int bursts_per_port);
   foreach (masters[p]) begin
@@ -245,13 +257,7 @@ task automatic test_raa_rfm();
   void'($value$plusargs("DEV_RFM=%d", dev_rfm));
   void'($value$plusargs("DEV_ARFM=%d", dev_arfm));
   void'($value$plusargs("LEVEL=%d", level));
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(dev_rfm, dev_arfm);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 8, 24, 8);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0008_1808);
-  apb.write(REG_REFRESH, refresh_value(0, 4, dev_rfm, dev_arfm, 1));
+  reset_with_raa_levels(dev_rfm, dev_arfm);
   init_controller();
   if (level != 0) begin
     apb.write(REG_ARFM, 32'(level) | 32'h100);
@@ -288,13 +294,7 @@ endtask
 task automatic test_arfm_change();
   int target;
   int raa_before;
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(1, 1);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 8, 24, 8);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0008_1808);
-  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 1, 1));
+  reset_with_raa_levels(1, 1);
   init_zeroed(4096);
   target = NUM_PORTS - 1;
   // Rows 0 to 3 lie inside the 4096-line capacity in both builds
