@@ -613,6 +613,21 @@ task automatic test_pwr_down_refresh();
   wait_idle(20_000, "reads after power-down");
 endtask
 
+// A device with RFM and tRAASRF of 1024 CK, RAA levels IMT 12, MMT 12 and
+// DEC 1 on both sides, and RAASRF 1 in the controller
+task automatic init_raasrf();
+  foreach (channels[c]) begin
+    channels[c].set_device_rfm(1, 0);
+    channels[c].set_raasrf(1024);
+    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
+  end
+  reset_dut();
+  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
+  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
+  apb.write(REG_RAASRF, 1);
+  init_zeroed(4096);
+endtask
+
 // Self-refresh by request, a stay shorter and one longer than tRAASRF, RAA
 // and refresh debt across both, exit by SR_EXIT and by a read
 task automatic test_pwr_self_refresh();
@@ -626,16 +641,7 @@ task automatic test_pwr_self_refresh();
   longint exit_half;
   longint start_half;
   axi_burst b;
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(1, 0);
-    channels[c].set_raasrf(1024);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
-  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
-  apb.write(REG_RAASRF, 1);
-  init_zeroed(4096);
+  init_raasrf();
   set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
   write_hammer_lines(0, 5);
   power_watch_start();
@@ -1003,16 +1009,7 @@ task automatic test_pwr_raasrf_edge();
   int tries;
   int kept;
   int cleared;
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(1, 0);
-    channels[c].set_raasrf(1024);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
-  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
-  apb.write(REG_RAASRF, 1);
-  init_zeroed(4096);
+  init_raasrf();
   write_hammer_lines(0, 5);
   power_watch_start();
   least_stay = (1024 + 2 + CK_PER_CYCLE - 1) / CK_PER_CYCLE;
