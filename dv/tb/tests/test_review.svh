@@ -248,6 +248,17 @@ endtask
 localparam bit [31:0] REVIEW_RRD_VALUE = 32'd7;
 localparam int REVIEW_APB_EDGES = 16;
 
+// Setup phase of the T_RRD write, driven by hand around the release
+task automatic drive_rrd_setup();
+  apb_if.psel <= 1'b1;
+  apb_if.penable <= 1'b0;
+  apb_if.pwrite <= 1'b1;
+  apb_if.paddr <= APB_ADDR_BITS'(REG_T_RRD);
+  apb_if.pwdata <= REVIEW_RRD_VALUE;
+  apb_if.pstrb <= 4'hf;
+  apb_if.pprot <= 3'b000;
+endtask
+
 task automatic review_apb_release(int setup_edge);
   string trace;
   string phase_name;
@@ -261,14 +272,7 @@ task automatic review_apb_release(int setup_edge);
   rst_n = 1'b0;
   repeat (6) @(negedge clk);
   trace = $sformatf("edge 0: PREADY %0b (in reset)", apb_if.pready);
-  if (setup_edge == 0) begin
-    apb_if.psel <= 1'b1;
-    apb_if.pwrite <= 1'b1;
-    apb_if.paddr <= APB_ADDR_BITS'(REG_T_RRD);
-    apb_if.pwdata <= REVIEW_RRD_VALUE;
-    apb_if.pstrb <= 4'hf;
-    apb_if.pprot <= 3'b000;
-  end
+  if (setup_edge == 0) drive_rrd_setup();
 
   // Released half a cycle before edge 1
   @(negedge clk);
@@ -276,15 +280,7 @@ task automatic review_apb_release(int setup_edge);
   done_edge = -1;
   done_error = 0;
   for (int edge_index = 1; edge_index <= setup_edge + REVIEW_APB_EDGES; edge_index++) begin
-    if (edge_index == setup_edge) begin
-      apb_if.psel <= 1'b1;
-      apb_if.penable <= 1'b0;
-      apb_if.pwrite <= 1'b1;
-      apb_if.paddr <= APB_ADDR_BITS'(REG_T_RRD);
-      apb_if.pwdata <= REVIEW_RRD_VALUE;
-      apb_if.pstrb <= 4'hf;
-      apb_if.pprot <= 3'b000;
-    end
+    if (edge_index == setup_edge) drive_rrd_setup();
     if (edge_index == setup_edge + 1) apb_if.penable <= 1'b1;
     #1ps;
     if (edge_index < setup_edge) phase_name = "idle";
