@@ -51,29 +51,15 @@ package dp_tb_pkg;
 
   // Clean codewords of the reedsolo vector file, in file order
   function automatic void load_codewords(input string path, ref codeword_t words[$]);
-    int file;
-    int status;
-    string line;
-    logic [RS_SYMBOLS*8-1:0] received;
-    logic [DQ_BITS*BURST_UI-1:0] message;
-    codeword_t word;
-    file = $fopen(path, "r");
-    if (file == 0) $fatal(1, "cannot open %s", path);
-    while ($fgets(
-        line, file
-    )) begin
-      if (line.len() == 0 || line[0] == "#") continue;
-      if ($sscanf(line, "%d %h %h", status, received, message) != 3) $fatal(1, "bad line %s", line);
-      if (status != 0) continue;
-      for (int pin = 0; pin < RS_SYMBOLS; pin++) begin
-        for (int ui = 0; ui < BURST_UI; ui++) begin
-          if (pin < DQ_BITS) word.dq[ui][pin] = received[8*pin+ui];
-          else word.ecc[ui][pin-DQ_BITS] = received[8*pin+ui];
-        end
-      end
+    vector_t vectors[$];
+    load_vectors(path, vectors);
+    foreach (vectors[k]) begin
+      codeword_t word;
+      if (vectors[k].status != 0) continue;
+      word.dq  = vectors[k].dq;
+      word.ecc = vectors[k].ecc;
       words.push_back(word);
     end
-    $fclose(file);
   endfunction
 
   // DBIac as the HBM3 operations chapter states it: count the bits of the
