@@ -190,8 +190,8 @@ package hbm3_data_pkg;
       return collided;
     endfunction
 
-    function void schedule_write(int pc, int bank, int row, int col, longint start_ui, longint half,
-                                 bit dbi_enable, bit dpar_enable, bit training);
+    function hbm3_burst new_burst(int pc, int bank, int row, int col, longint start_ui, longint half,
+                                 bit dbi_enable, bit dpar_enable);
       hbm3_burst burst = new();
       burst.pc = pc;
       burst.bank = bank;
@@ -201,6 +201,12 @@ package hbm3_data_pkg;
       burst.command_half = half;
       burst.dbi_enable = dbi_enable;
       burst.dpar_enable = dpar_enable;
+      return burst;
+    endfunction
+
+    function void schedule_write(int pc, int bank, int row, int col, longint start_ui, longint half,
+                                 bit dbi_enable, bit dpar_enable, bit training);
+      hbm3_burst burst = new_burst(pc, bank, row, col, start_ui, half, dbi_enable, dpar_enable);
       burst.training = training;
       burst.ecc_window = ecc_window_open;
       burst.value = '0;
@@ -212,15 +218,7 @@ package hbm3_data_pkg;
     // The device reads the array when the command arrives
     function void schedule_read(int pc, int bank, int row, int col, longint start_ui, longint half,
                                 bit dbi_enable, bit dpar_enable);
-      hbm3_burst burst = new();
-      burst.pc = pc;
-      burst.bank = bank;
-      burst.row = row;
-      burst.col = col;
-      burst.start_ui = start_ui;
-      burst.command_half = half;
-      burst.dbi_enable = dbi_enable;
-      burst.dpar_enable = dpar_enable;
+      hbm3_burst burst = new_burst(pc, bank, row, col, start_ui, half, dbi_enable, dpar_enable);
       burst.value = storage.read(pc, bank, row, col);
       void'(claim(pc, start_ui, burst, 1'b0));
     endfunction
