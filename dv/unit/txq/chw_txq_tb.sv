@@ -655,13 +655,17 @@ module chw_txq_tb #(
     requests_sent++;
   endtask
 
-  task automatic drive_traffic();
+  function automatic void clear_requests();
     rd_valid = 1'b0;
     wr_valid = 1'b0;
     rd_line = '0;
     rd_rob_row = '0;
     wr_line = '0;
     wr_strb = '0;
+  endfunction
+
+  task automatic drive_traffic();
+    clear_requests();
     if (directed_read || directed_write) begin
       if (directed_read) issue_read(directed_read_line);
       if (directed_write) issue_write(directed_write_line, directed_write_strb);
@@ -1392,12 +1396,7 @@ module chw_txq_tb #(
     cfg_timing.faw = 25;
     cfg_timing.rrefd = 12;
     cfg_timing.rfcpb = 172;
-    rd_valid = 1'b0;
-    wr_valid = 1'b0;
-    rd_line = '0;
-    rd_rob_row = '0;
-    wr_line = '0;
-    wr_strb = '0;
+    clear_requests();
     fill_valid = 1'b0;
     fill_row = '0;
     fill_half = 1'b0;
