@@ -286,6 +286,20 @@ module tb_recfg
     @(negedge clk);
   endtask
 
+  // One-cycle request pulses, as the register block gives them
+  task automatic request_update(int channel);
+    csr_update_req[channel] = 1'b1;
+    step();
+    csr_update_req[channel] = 1'b0;
+  endtask
+
+  task automatic request_arfm(logic [1:0] level);
+    csr_arfm_level = level;
+    csr_arfm_req   = 1'b1;
+    step();
+    csr_arfm_req = 1'b0;
+  endtask
+
   task automatic run(int cycles);
     repeat (cycles) step();
   endtask
@@ -419,9 +433,7 @@ module tb_recfg
     csr_mr_shadow[ch][0] = 8'h43;
     csr_mr_shadow[ch][2] = 8'd18;
     csr_shadow_timing.rrd = 8'd4;
-    csr_update_req[ch] = 1'b1;
-    step();
-    csr_update_req[ch] = 1'b0;
+    request_update(ch);
     check(recfg_csr_update_busy[ch], "update busy");
     while (recfg_csr_update_busy[ch] && cycle < 100000) step();
     run(5);
@@ -459,10 +471,7 @@ module tb_recfg
     // One bank on one channel still has RAA above zero
     raa_left[other] = 4;
     run(50);
-    csr_arfm_level = 2'd2;
-    csr_arfm_req   = 1'b1;
-    step();
-    csr_arfm_req = 1'b0;
+    request_arfm(2'd2);
     last_drain_done = -1;
     while (recfg_csr_arfm_busy && cycle < 100000) begin
       all_zero = 1;
@@ -503,15 +512,9 @@ module tb_recfg
     end
     raa_left[NUM_CHANNELS-1] = 4;
     run(50);
-    csr_arfm_level = 2'd2;
-    csr_arfm_req   = 1'b1;
-    step();
-    csr_arfm_req = 1'b0;
+    request_arfm(2'd2);
     while (mrs_log[0].size() == first[0] && cycle < 100000) step();
-    csr_arfm_level = 2'd3;
-    csr_arfm_req   = 1'b1;
-    step();
-    csr_arfm_req = 1'b0;
+    request_arfm(2'd3);
     while (recfg_csr_arfm_busy && cycle < 100000) step();
     run(5);
     // Two changes, each with one MR8, so the second MRS is not at tMRD
@@ -546,9 +549,7 @@ module tb_recfg
     train_recfg_active[ch] = 1'b1;
     run(5);
     csr_mr_shadow[ch][2] = 8'd17;
-    csr_update_req[ch]   = 1'b1;
-    step();
-    csr_update_req[ch] = 1'b0;
+    request_update(ch);
     run(30);
     check(recfg_train_block[ch], "update waits for training with training blocked");
     check(!recfg_txq_quiesce[ch], "no quiesce while training is active");
@@ -615,9 +616,7 @@ module tb_recfg
     csr_ecc_enable = 1'b1;
     shadow_first = csr_shadow_timing;
     mrs_first = csr_mr_shadow[ch];
-    csr_update_req[ch] = 1'b1;
-    step();
-    csr_update_req[ch] = 1'b0;
+    request_update(ch);
 
     // Written after the request, so left to the next one
     csr_mr_shadow[ch][2] = 8'd17;
@@ -633,9 +632,7 @@ module tb_recfg
       end
       step();
     end
-    csr_update_req[ch] = 1'b1;
-    step();
-    csr_update_req[ch] = 1'b0;
+    request_update(ch);
     csr_mr_shadow[ch][2] = 8'd20;
     csr_shadow_timing.rrd = 8'd6;
     csr_ecc_enable = 1'b1;
@@ -674,17 +671,13 @@ module tb_recfg
     first = mrs_log[ch].size();
     train_recfg_active[ch] = 1'b1;
     run(5);
-    csr_update_req[ch] = 1'b1;
-    step();
-    csr_update_req[ch] = 1'b0;
+    request_update(ch);
     run(20);
     csr_mr_shadow[ch][2] = 8'd19;
     csr_shadow_timing.rrd = 8'd7;
     shadow_second = csr_shadow_timing;
     mrs_second = csr_mr_shadow[ch];
-    csr_update_req[ch] = 1'b1;
-    step();
-    csr_update_req[ch] = 1'b0;
+    request_update(ch);
     run(20);
     check(mrs_log[ch].size() == first, "no MRS while training holds the update");
     train_recfg_active[ch] = 1'b0;
@@ -703,9 +696,7 @@ module tb_recfg
     init_channels();
     first = mrs_log[ch].size();
     for (int mr = 0; mr < 8; mr++) csr_mr_shadow[ch][mr] = csr_mr_shadow[ch][mr] ^ 8'h01;
-    csr_update_req[ch] = 1'b1;
-    step();
-    csr_update_req[ch] = 1'b0;
+    request_update(ch);
     while (mrs_log[ch].size() < first + 3 && cycle < 100000) step();
 
     // Reset in the middle of the MRS sequence
