@@ -621,6 +621,17 @@ module tb_refresh
     repeat (cycles) step();
   endtask
 
+  // Enters power-down once refresh is quiet and waits for the refresh wake,
+  // which must come at the urgency level
+  task automatic power_down_until_wake(int urgent_debt, string what);
+    int waited = 0;
+    wait_refresh_quiet(5000);
+    pwr_refresh_power_down = 1'b1;
+    while (!any_candidate() && waited++ < 20 * REFI_CK) step();
+    check(largest_ref_debt() >= urgent_debt, $sformatf("%s at a debt of %0d, urgency %0d", what,
+                                                       largest_ref_debt(), urgent_debt));
+  endtask
+
   task automatic check(bit condition, string what);
     if (!condition) begin
       $error("check failed: %s", what);
@@ -969,14 +980,9 @@ module tb_refresh
         close_percent = 100;
         demand_percent = 0;
         for (int n = 0; n < 12; n++) begin
-          automatic int waited = 0;
           cfg_refresh.per_bank = (n < 8);
           refpb_before = refpb_count;
-          wait_refresh_quiet(5000);
-          pwr_refresh_power_down = 1'b1;
-          while (!any_candidate() && waited++ < 20 * REFI_CK) step();
-          check(largest_ref_debt() >= urgent_debt, $sformatf(
-                "wake %0d at a debt of %0d, urgency %0d", n, largest_ref_debt(), urgent_debt));
+          power_down_until_wake(urgent_debt, $sformatf("wake %0d", n));
           wakes++;
           run(4);
           pwr_refresh_power_down = 1'b0;
@@ -1081,7 +1087,6 @@ module tb_refresh
         close_percent = 100;
         demand_percent = 0;
         for (int n = 0; n < 8; n++) begin
-          automatic int waited = 0;
           automatic int refab_before;
           automatic int refpb_before;
           automatic int delay = n % 4;
@@ -1093,11 +1098,7 @@ module tb_refresh
             step();
             check(closing++ < 1000, "banks closed before power-down");
           end
-          wait_refresh_quiet(5000);
-          pwr_refresh_power_down = 1'b1;
-          while (!any_candidate() && waited++ < 20 * REFI_CK) step();
-          check(largest_ref_debt() >= urgent_debt, $sformatf(
-                "wake %0d at a debt of %0d, urgency %0d", n, largest_ref_debt(), urgent_debt));
+          power_down_until_wake(urgent_debt, $sformatf("wake %0d", n));
           wakes++;
           refab_before = refab_count;
           refpb_before = refpb_count;
@@ -1132,7 +1133,6 @@ module tb_refresh
       // REFpb rounds rather than by a REFab each.
       "wake_traffic": begin
         automatic int urgent_debt = 16 * int'(cfg_refresh.urgent_level);
-        automatic int waited = 0;
         automatic int took = 0;
         automatic int refab_before;
         automatic int refpb_before;
@@ -1147,11 +1147,7 @@ module tb_refresh
         demand_percent = 0;
         while (pack_bank_open[0][NUM_BANKS-1:0] != '0 || pack_bank_open[1][NUM_BANKS-1:0] != '0)
           step();
-        wait_refresh_quiet(5000);
-        pwr_refresh_power_down = 1'b1;
-        while (!any_candidate() && waited++ < 20 * REFI_CK) step();
-        check(largest_ref_debt() >= urgent_debt, $sformatf(
-              "wake at a debt of %0d, urgency %0d", largest_ref_debt(), urgent_debt));
+        power_down_until_wake(urgent_debt, "wake");
         refab_before = refab_count;
         saturate = 1;
         act_percent = 60;
