@@ -14,6 +14,15 @@ function automatic void print_row_bus(string label, longint from_cycle, longint 
   end
 endfunction
 
+// Whether the PC of a port saw an ACT, a PRE or a refresh from a log index on
+function automatic bit row_touched(int port, int from_index);
+  for (int k = from_index; k < decoders[port/2].log.size(); k++)
+    if (decoders[port/2].log[k].pc == port % 2 &&
+        decoders[port/2].log[k].kind inside {DEC_ACT, DEC_PREPB, DEC_PREAB, DEC_REFAB, DEC_REFPB})
+      return 1'b1;
+  return 1'b0;
+endfunction
+
 // Idle page-hit read: AR handshake to first R beat at RL from +RL
 task automatic test_latency();
   int rl;
@@ -30,7 +39,6 @@ task automatic test_latency();
   samples = 0;
   for (int s = 0; s < 8; s++) begin
     int p;
-    int opened;
     axi_burst first;
     axi_burst hit;
     int from_index;
@@ -41,13 +49,7 @@ task automatic test_latency();
     from_index = decoders[0].log.size();
     hit = make_burst(p, 0, 2, dram_addr(p, 3, 40 + s, 1), 0);
     do_burst(hit);
-    opened = 0;
-    for (int k = from_index; k < decoders[0].log.size(); k++) begin
-      if (decoders[0].log[k].pc == p &&
-          decoders[0].log[k].kind inside {DEC_ACT, DEC_PREPB, DEC_PREAB, DEC_REFAB, DEC_REFPB})
-        opened++;
-    end
-    if (opened != 0) continue;
+    if (row_touched(p, from_index)) continue;
     samples++;
     if (hit.t_first_data - hit.t_addr > worst) worst = int'(hit.t_first_data - hit.t_addr);
   end

@@ -838,7 +838,6 @@ task automatic test_sched_latency();
       axi_burst first;
       axi_burst hit;
       int from_index;
-      int opened;
       int bank;
       bank  = (s == 0) ? sched_banks[p][0] : $urandom_range(build_banks() - 1);
       first = sched_burst(p, 0, bank, 40 + s, 1, 1, 0);
@@ -847,12 +846,7 @@ task automatic test_sched_latency();
       from_index = decoders[p/2].log.size();
       hit = sched_burst(p, 0, bank, 40 + s, 1, 2, 0);
       do_burst(hit);
-      opened = 0;
-      for (int k = from_index; k < decoders[p/2].log.size(); k++)
-        if (decoders[p/2].log[k].pc == p % 2 &&
-            decoders[p/2].log[k].kind inside {DEC_ACT, DEC_PREPB, DEC_PREAB, DEC_REFAB, DEC_REFPB})
-          opened++;
-      if (opened != 0) continue;
+      if (row_touched(p, from_index)) continue;
       samples++;
       $display("tb_hbmc: page hit on port %0d bank %0d: AR at %0d, first R beat %0d cycles later",
                p, bank, hit.t_addr, hit.t_first_data - hit.t_addr);
