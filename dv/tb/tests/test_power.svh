@@ -782,6 +782,20 @@ task automatic test_pwr_sr_idle();
   if (aerr != 0) tb_fail($sformatf("AERR count %0d", aerr));
 endtask
 
+// Reads column COL of bank 3 row 1 and marks its last handshake, which
+// starts the power-down idle time. For self-refresh it then requests the
+// entry and marks the request instead.
+task automatic race_mark(int state, int col, output longint mark);
+  axi_burst b;
+  b = read_line(0, dram_addr(0, 3, 1, col), 1);
+  wait_burst(b);
+  mark = b.t_done;
+  if (state) begin
+    power_request(1, 0);
+    mark = cycle;
+  end
+endtask
+
 // A read arriving around the PDE or SRE grant (+STATE=0 power-down, 1
 // self-refresh), swept over ten cycles of arrival
 task automatic test_pwr_race();
@@ -811,13 +825,7 @@ task automatic test_pwr_race();
 
   // Distance from the last handshake (power-down) or the request
   // (self-refresh) to the entry on the frame
-  b = read_line(0, dram_addr(0, 3, 1, 0), 1);
-  wait_burst(b);
-  mark = b.t_done;
-  if (state) begin
-    power_request(1, 0);
-    mark = cycle;
-  end
+  race_mark(state, 0, mark);
   wait_model_power(0, target, 3000, "calibration entry");
   distance = power_entry_half[0] / HALVES_PER_CYCLE - mark;
   $display("tb_hbmc: %s on the frame %0d cycles after the %s", entry_kind.name(), distance,
@@ -834,13 +842,7 @@ task automatic test_pwr_race();
     longint from_half;
     longint arrival;
     int k;
-    b = read_line(0, dram_addr(0, 3, 1, 1), 1);
-    wait_burst(b);
-    mark = b.t_done;
-    if (state) begin
-      power_request(1, 0);
-      mark = cycle;
-    end
+    race_mark(state, 1, mark);
     from_half = HALVES_PER_CYCLE * (mark - 1);
 
     // A request submitted at a negedge is on AR from the next cycle
