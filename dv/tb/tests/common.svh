@@ -1,39 +1,8 @@
 // Environment, test selection and helpers shared by the tests
 
+// The channel model's standard set at tCK 0.7 ns
 function automatic timing_t standard_timing();
-  timing_t t;
-  t.rl = 16;
-  t.wl = 8;
-  t.ras_h = 95;
-  t.rp_h = 43;
-  t.rtp_h = 15;
-  t.wr_h = 46;
-  t.rc = 69;
-  t.rcdrd = 20;
-  t.rcdwr = 15;
-  t.rrd = 3;
-  t.faw = 25;
-  t.ccds = 2;
-  t.ccdl = 4;
-  t.ccdr = 3;
-  t.wtrs = 4;
-  t.wtrl = 8;
-  t.rtw = 12;
-  t.rrefd = 12;
-  t.rfcab = 372;
-  t.rfcpb = 172;
-  t.mrd = 8;
-  t.mod = 16;
-  t.rdmrs = 12;
-  t.xp = 10;
-  t.xs = 382;
-  t.refi = 5571;
-  t.ap_rtp = 8;
-  t.ap_wr = 23;
-  t.ap_ras = 48;
-  t.bg_sel[1] = 2'd3;
-  t.bg_sel[0] = 2'd2;
-  return t;
+  return hbm3_model_pkg::default_timing();
 endfunction
 
 task automatic build_environment();
@@ -243,6 +212,11 @@ function automatic string id_list(axi_burst bursts[$]);
   return (text == "") ? "none" : text;
 endfunction
 
+function automatic bit any_port_busy();
+  foreach (masters[p]) if (!masters[p].idle()) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic bit port_idle(int p);
   return masters[p].idle() && model.pending_writes[p].size() == 0 &&
       model.open_reads[p].size() == 0 && !axi_vif[p].awvalid && !axi_vif[p].wvalid &&
@@ -289,8 +263,7 @@ task automatic finish_test();
   // Drain every port, bounded by the watchdog
   if (open_at_end_reason == "") begin
     do begin
-      busy = 0;
-      foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+      busy = any_port_busy();
       if (busy) @(posedge clk);
     end while (busy && cycle + 32 < watchdog_limit);
   end
@@ -321,15 +294,71 @@ task automatic reset_dut(int cycles = 8);
   repeat (4) @(posedge clk);
 endtask
 
-task automatic wait_status(bit [31:0] mask, bit [31:0] want, int max_cycles, string what);
+// Holds rst_n low, which the caller has pulled, for 3 to 12 rising edges
+task automatic hold_reset();
+  int hold;
+  hold = $urandom_range(12, 3);
+  for (int n = 0; n < hold; n++) begin
+    @(posedge clk);
+    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
+  end
+endtask
+
+// Bursts the masters have not sent die with a reset, and the reference model
+// forgets the open ones
+function automatic void drop_unsent_bursts();
+  foreach (masters[p]) begin
+    masters[p].ar_q.delete();
+    masters[p].aw_q.delete();
+    masters[p].w_q.delete();
+    model.forget(p);
+  end
+endfunction
+
+typedef axi_burst burst_list_t[$];
+
+// A write and then a read of one line on every port, submitted in reset so
+// that they are presented from the first cycle after the release
+function automatic burst_list_t submit_first_bursts(bit [AXI_ADDR_BITS-1:0] addr,
+                                                    bit [AXI_ID_BITS-1:0] write_id,
+                                                    bit [AXI_ID_BITS-1:0] read_id);
+  burst_list_t first;
+  foreach (masters[p]) begin
+    axi_burst b;
+    b = make_burst(p, 1, write_id, addr, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+    b = make_burst(p, 0, read_id, addr, 0);
+    masters[p].submit(b);
+    first.push_back(b);
+  end
+  return first;
+endfunction
+
+// Registers are back at their defaults after a reset, so the maps and the
+// controller start again, and the first bursts must then complete
+task automatic init_after_reset(axi_burst first[$]);
+  for (int p = 0; p < NUM_PORTS; p++) model.maps[p].set_default();
+  init_controller(0, 2048);
+  foreach (first[k]) wait_burst(first[k]);
+  foreach (first[k])
+    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
+      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+endtask
+
+// Reads STATUS until the masked bits equal want, every poll_gap cycles or back
+// to back. The bounds count a poll as its gap and two cycles, or as three
+// cycles without a gap, as the callers were written with.
+task automatic wait_status(bit [31:0] mask, bit [31:0] want, int max_cycles, string what,
+                           int poll_gap = 16);
   bit [31:0] value;
   int waited;
   waited = 0;
   forever begin
     apb.read(REG_STATUS, value);
     if ((value & mask) == want) break;
-    repeat (16) @(posedge clk);
-    waited += 18;
+    repeat (poll_gap) @(posedge clk);
+    waited += (poll_gap == 0) ? 3 : poll_gap + 2;
     if (waited > max_cycles) begin
       tb_fail($sformatf("%s: STATUS %h after %0d cycles", what, value, waited));
       break;
@@ -384,9 +413,9 @@ endtask
 
 // Channel models start from zero bursts, which are valid codewords, so the
 // tests that do not exercise the init fill get known memory without it
-task automatic init_zeroed(longint capacity_lines);
+task automatic init_zeroed(longint capacity_lines, bit ecc = 1);
   foreach (channels[c]) channels[c].set_random_init(0, 1);
-  init_controller(0, capacity_lines);
+  init_controller(0, capacity_lines, ecc);
   for (int p = 0; p < NUM_PORTS; p++) model.set_filled(p);
 endtask
 
@@ -432,16 +461,21 @@ task automatic write_timing_set(timing_t t);
   apb.write(REG_T_BG_SEL, {28'd0, t.bg_sel[1], t.bg_sel[0]});
 endtask
 
-// Commits a timing set and the MR shadows to one channel and waits for the
-// update to finish; traffic may keep running meanwhile
-task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
-  write_timing_set(t);
+// MR shadows of one channel that match a timing set
+task automatic write_mr_shadows(int channel, timing_t t, bit [7:0] mr0);
   apb.write(reg_mr(channel, 0), mr0);
   apb.write(reg_mr(channel, 1), t.wl);
   apb.write(reg_mr(channel, 2), t.rl);
   apb.write(reg_mr(channel, 3), t.ap_wr);
   apb.write(reg_mr(channel, 4), t.ap_ras);
   apb.write(reg_mr(channel, 6), t.ap_rtp);
+endtask
+
+// Commits a timing set and the MR shadows to one channel and waits for the
+// update to finish; traffic may keep running meanwhile
+task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
+  write_timing_set(t);
+  write_mr_shadows(channel, t, mr0);
   apb.write(REG_UPDATE, 32'(1) << channel);
 
   // The controller keeps the old set until its commit, so the channel model
@@ -450,26 +484,23 @@ task automatic update_channel(int channel, timing_t t, bit [7:0] mr0);
   // or WR can come before the hand-over. RL and WL follow the MRS in the model.
   wait_busy_done(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + channel), 50_000,
                  $sformatf("update of channel %0d", channel));
+  hand_over_timing(channel, t);
+endtask
+
+// Hands a timing set to the channel model and to the tests
+function automatic void hand_over_timing(int channel, timing_t t);
   channels[channel].set_timing(t);
   channel_timing[channel] = t;
-endtask
+endfunction
 
 // Waits until the UPDATE_BUSY bit of one channel reads low and hands its timing
 // set to the channel model. Tests that make their own requests use it where
 // the bit can stay high across two updates, so it does not wait for a rise.
 task automatic finish_update(int channel, timing_t t);
-  bit [31:0] value;
-  int waited;
   repeat (4) @(posedge clk);
-  waited = 0;
-  do begin
-    apb.read(REG_STATUS, value);
-    waited += 3;
-  end while (value[STATUS_UPDATE_BUSY_SHIFT+channel] && waited < 50_000);
-  if (value[STATUS_UPDATE_BUSY_SHIFT+channel])
-    tb_fail($sformatf("update of channel %0d: STATUS %h after %0d cycles", channel, value, waited));
-  channels[channel].set_timing(t);
-  channel_timing[channel] = t;
+  wait_status(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + channel), 0, 50_000,
+              $sformatf("update of channel %0d", channel), 0);
+  hand_over_timing(channel, t);
 endtask
 
 function automatic timing_t timing_with_latency(int rl, int wl);
@@ -491,8 +522,7 @@ task automatic wait_idle(int max_cycles, string what = "traffic");
   do begin
     @(posedge clk);
     waited++;
-    busy = 0;
-    foreach (masters[p]) if (!masters[p].idle()) busy = 1;
+    busy = any_port_busy();
   end while (busy && waited < max_cycles);
   if (busy) begin
     foreach (masters[p])
@@ -561,34 +591,29 @@ task automatic random_traffic(int bursts_per_port, bit [AXI_ADDR_BITS-1:0] base,
   end
 endtask
 
-// Random data in the first lines of every port, in bursts of up to 16
-// lines. Every 32 B burst then differs from its neighbours, so a read of
-// the wrong column or row fails in the reference model.
-task automatic write_random_lines(int lines, string what = "writes of random lines");
+// The first lines of every port in bursts of up to 16 lines, written with
+// random data or read back
+task automatic first_lines_bursts(int lines, bit is_write, string what);
   foreach (masters[p]) begin
     for (int n = 0; n < lines; n += 16) begin
       int count;
       bit [AXI_ADDR_BITS-1:0] addr;
       count = (lines - n < 16) ? lines - n : 16;
       addr = AXI_ADDR_BITS'(longint'(n) << LINE_OFFSET_BITS);
-      masters[p].submit(make_burst(p, 1, (n / 16) % 16, addr, count - 1));
+      masters[p].submit(make_burst(p, is_write, AXI_ID_BITS'((n / 16) % 16), addr, count - 1));
     end
   end
   wait_idle(20 * lines + 20_000, what);
 endtask
 
-// Reads the first lines of every port back, in bursts of up to 16 lines
+// Every 32 B burst of the random data differs from its neighbours, so a read
+// of the wrong column or row fails in the reference model
+task automatic write_random_lines(int lines, string what = "writes of random lines");
+  first_lines_bursts(lines, 1, what);
+endtask
+
 task automatic read_random_lines(int lines, string what = "reads of random lines");
-  foreach (masters[p]) begin
-    for (int n = 0; n < lines; n += 16) begin
-      int count;
-      bit [AXI_ADDR_BITS-1:0] addr;
-      count = (lines - n < 16) ? lines - n : 16;
-      addr = AXI_ADDR_BITS'(longint'(n) << LINE_OFFSET_BITS);
-      void'(read_line(p, addr, (n / 16) % 16, count - 1));
-    end
-  end
-  wait_idle(20 * lines + 20_000, what);
+  first_lines_bursts(lines, 0, what);
 endtask
 
 // One random full line at each of a port's addresses

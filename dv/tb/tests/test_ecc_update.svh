@@ -9,11 +9,6 @@ task automatic ecc_update(bit [3:0] mask);
   foreach (channels[c]) if (mask[c]) finish_update(c, channel_timing[c]);
 endtask
 
-function automatic bit any_port_busy();
-  foreach (masters[p]) if (!masters[p].idle()) return 1'b1;
-  return 1'b0;
-endfunction
-
 task automatic read_back_all(int capacity);
   foreach (masters[p])
     for (int a = 0; a < capacity * LINE_BYTES; a += 4096)
@@ -99,9 +94,7 @@ task automatic test_ecc_update_on();
   int uncorrectable;
   capacity = 1024;
   reset_dut();
-  foreach (channels[c]) channels[c].set_random_init(0, 1);
-  init_controller(0, capacity, 0);
-  for (int p = 0; p < NUM_PORTS; p++) model.set_filled(p);
+  init_zeroed(capacity, 0);
   foreach (masters[p]) masters[p].set_backpressure(10, 80, 3, 0);
   ecc_marks(code_mark, zero_mark);
 

@@ -613,6 +613,21 @@ task automatic test_pwr_down_refresh();
   wait_idle(20_000, "reads after power-down");
 endtask
 
+// A device with RFM and tRAASRF of 1024 CK, RAA levels IMT 12, MMT 12 and
+// DEC 1 on both sides, and RAASRF 1 in the controller
+task automatic init_raasrf();
+  foreach (channels[c]) begin
+    channels[c].set_device_rfm(1, 0);
+    channels[c].set_raasrf(1024);
+    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
+  end
+  reset_dut();
+  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
+  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
+  apb.write(REG_RAASRF, 1);
+  init_zeroed(4096);
+endtask
+
 // Self-refresh by request, a stay shorter and one longer than tRAASRF, RAA
 // and refresh debt across both, exit by SR_EXIT and by a read
 task automatic test_pwr_self_refresh();
@@ -626,16 +641,7 @@ task automatic test_pwr_self_refresh();
   longint exit_half;
   longint start_half;
   axi_burst b;
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(1, 0);
-    channels[c].set_raasrf(1024);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
-  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
-  apb.write(REG_RAASRF, 1);
-  init_zeroed(4096);
+  init_raasrf();
   set_all_timing(refresh_timing(SHORT_REFI), 8'h00);
   write_hammer_lines(0, 5);
   power_watch_start();
@@ -776,6 +782,20 @@ task automatic test_pwr_sr_idle();
   if (aerr != 0) tb_fail($sformatf("AERR count %0d", aerr));
 endtask
 
+// Reads column COL of bank 3 row 1 and marks its last handshake, which
+// starts the power-down idle time. For self-refresh it then requests the
+// entry and marks the request instead.
+task automatic race_mark(int state, int col, output longint mark);
+  axi_burst b;
+  b = read_line(0, dram_addr(0, 3, 1, col), 1);
+  wait_burst(b);
+  mark = b.t_done;
+  if (state) begin
+    power_request(1, 0);
+    mark = cycle;
+  end
+endtask
+
 // A read arriving around the PDE or SRE grant (+STATE=0 power-down, 1
 // self-refresh), swept over ten cycles of arrival
 task automatic test_pwr_race();
@@ -805,13 +825,7 @@ task automatic test_pwr_race();
 
   // Distance from the last handshake (power-down) or the request
   // (self-refresh) to the entry on the frame
-  b = read_line(0, dram_addr(0, 3, 1, 0), 1);
-  wait_burst(b);
-  mark = b.t_done;
-  if (state) begin
-    power_request(1, 0);
-    mark = cycle;
-  end
+  race_mark(state, 0, mark);
   wait_model_power(0, target, 3000, "calibration entry");
   distance = power_entry_half[0] / HALVES_PER_CYCLE - mark;
   $display("tb_hbmc: %s on the frame %0d cycles after the %s", entry_kind.name(), distance,
@@ -828,13 +842,7 @@ task automatic test_pwr_race();
     longint from_half;
     longint arrival;
     int k;
-    b = read_line(0, dram_addr(0, 3, 1, 1), 1);
-    wait_burst(b);
-    mark = b.t_done;
-    if (state) begin
-      power_request(1, 0);
-      mark = cycle;
-    end
+    race_mark(state, 1, mark);
     from_half = HALVES_PER_CYCLE * (mark - 1);
 
     // A request submitted at a negedge is on AR from the next cycle
@@ -873,13 +881,7 @@ task automatic test_pwr_sr_update();
   longint from_half;
   int srx;
   int mrs;
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(1, 1);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 8, 24, 8);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0008_1808);
-  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 1, 1));
+  reset_with_raa_levels(1, 1);
   init_zeroed(4096);
   power_watch_start();
   open_rows(4, 1);
@@ -891,8 +893,7 @@ task automatic test_pwr_sr_update();
   write_timing_set(t);
   apb.write(reg_mr(0, 1), t.wl);
   apb.write(reg_mr(0, 2), t.rl);
-  channels[0].set_timing(t);
-  channel_timing[0] = t;
+  hand_over_timing(0, t);
   from_half = HALVES_PER_CYCLE * cycle;
   apb.write(REG_UPDATE, 1);
   wait_busy_done(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 50_000, "update in self-refresh");
@@ -940,7 +941,6 @@ task automatic test_pwr_reset();
   int per_bank;
   int stay;
   bit long_stay;
-  int hold;
   axi_burst first[$];
   bit [31:0] value;
   bit error;
@@ -975,25 +975,13 @@ task automatic test_pwr_reset();
     decoders[c].powered_down = 0;
     decoders[c].self_refresh = 0;
   end
-  hold = $urandom_range(12, 3);
-  for (int n = 0; n < hold; n++) begin
-    @(posedge clk);
-    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
-  end
+  hold_reset();
   foreach (masters[p]) model.forget(p);
   power_pd_min = 4;
   power_sr_min = 16;
 
   // Requests presented from the first cycle after the release
-  foreach (masters[p]) begin
-    axi_burst b;
-    b = make_burst(p, 1, 1, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-    b = make_burst(p, 0, 2, 32'h40, 0);
-    masters[p].submit(b);
-    first.push_back(b);
-  end
+  first = submit_first_bursts(32'h40, 1, 2);
   @(negedge clk);
   rst_n = 1'b1;
   apb.transfer(0, REG_PWR_STATUS, 0, 0, value, error);
@@ -1003,12 +991,7 @@ task automatic test_pwr_reset();
   apb.check(REG_PWR_MIN, PWR_MIN_RESET, '1, "PWR_MIN after reset");
   foreach (channels[c]) apb.check(reg_pwr_count(c), 0, '1, "PWR_COUNT after reset");
 
-  for (int p = 0; p < NUM_PORTS; p++) model.maps[p].set_default();
-  init_controller(0, 2048);
-  foreach (first[k]) wait_burst(first[k]);
-  foreach (first[k])
-    if (first[k].is_write && first[k].bresp != AXI_RESP_OKAY)
-      tb_fail($sformatf("%s after reset: BRESP %0d", first[k].describe(), first[k].bresp));
+  init_after_reset(first);
 
   // Power-down again, left by reads of the lines written after reset
   apb.write(REG_PWR_IDLE, pwr_idle_value(20, 0));
@@ -1028,16 +1011,7 @@ task automatic test_pwr_raasrf_edge();
   int tries;
   int kept;
   int cleared;
-  foreach (channels[c]) begin
-    channels[c].set_device_rfm(1, 0);
-    channels[c].set_raasrf(1024);
-    for (int n = 0; n < 4; n++) channels[c].set_raa_level(n, 12, 12, 1);
-  end
-  reset_dut();
-  for (int n = 0; n < 4; n++) apb.write(REG_RAA_LEVEL0 + 16'(4 * n), 32'h0001_0C0C);
-  apb.write(REG_REFRESH, refresh_value(0, 4, 1, 0, 1));
-  apb.write(REG_RAASRF, 1);
-  init_zeroed(4096);
+  init_raasrf();
   write_hammer_lines(0, 5);
   power_watch_start();
   least_stay = (1024 + 2 + CK_PER_CYCLE - 1) / CK_PER_CYCLE;

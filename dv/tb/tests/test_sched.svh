@@ -299,17 +299,11 @@ task automatic sched_configure();
   if (sched_timing == standard_timing()) return;
   write_timing_set(sched_timing);
   for (int c = 0; c < NUM_CHANNELS; c++) begin
-    apb.write(reg_mr(c, 0), 8'h00);
-    apb.write(reg_mr(c, 1), sched_timing.wl);
-    apb.write(reg_mr(c, 2), sched_timing.rl);
-    apb.write(reg_mr(c, 3), sched_timing.ap_wr);
-    apb.write(reg_mr(c, 4), sched_timing.ap_ras);
-    apb.write(reg_mr(c, 6), sched_timing.ap_rtp);
+    write_mr_shadows(c, sched_timing, 8'h00);
     channels[c].set_timing(looser_timing(channel_timing[c], sched_timing));
     apb.write(REG_UPDATE, 32'(1) << c);
     wait_busy_done(32'(1) << (STATUS_UPDATE_BUSY_SHIFT + c), 50_000, "update");
-    channels[c].set_timing(sched_timing);
-    channel_timing[c] = sched_timing;
+    hand_over_timing(c, sched_timing);
   end
 endtask
 
@@ -353,7 +347,6 @@ endtask
 // reset, so later reads are still compared.
 task automatic sched_reset_in_traffic();
   axi_burst first[$];
-  int hold;
   int open_bursts;
   open_bursts = 0;
   foreach (masters[p]) open_bursts += masters[p].wr_open.size() + masters[p].rd_open.size();
@@ -362,21 +355,11 @@ task automatic sched_reset_in_traffic();
   if (open_bursts == 0) tb_fail("no burst was open when the reset came");
   #(CLOCK_PERIOD / 3);
   rst_n = 1'b0;
-  hold  = $urandom_range(12, 3);
-  for (int n = 0; n < hold; n++) begin
-    @(posedge clk);
-    if (phy_reset_n != '0) tb_fail("phy_reset_n high while rst_n is low");
-  end
+  hold_reset();
   foreach (decoders[c]) decoders[c].act_open = 0;
-  foreach (channels[c]) begin
-    channels[c].set_timing(standard_timing());
-    channel_timing[c] = standard_timing();
-  end
+  foreach (channels[c]) hand_over_timing(c, standard_timing());
+  drop_unsent_bursts();
   foreach (masters[p]) begin
-    masters[p].ar_q.delete();
-    masters[p].aw_q.delete();
-    masters[p].w_q.delete();
-    model.forget(p);
     model.set_filled(p);
     model.maps[p].set_default();
   end
@@ -604,17 +587,8 @@ task automatic faw_sample(timing_t t);
   start = decoders[0].log.size();
   for (int n = 0; n < 8; n++) void'(read_line(0, dram_addr(0, 8 + n, 600 + n, 0), n));
   wait_idle(5000, "tFAW sample");
-  for (int k = start; k < decoders[0].log.size(); k++)
-    if (decoders[0].log[k].kind == DEC_ACT && decoders[0].log[k].pc == 0)
-      acts.push_back(decoders[0].log[k]);
-  if (acts.size() != 8) begin
-    tb_fail($sformatf("%0d ACTs for 8 reads to closed banks", acts.size()));
-    return;
-  end
-  if (refresh_between(0, acts[0].half, acts[7].half + 1)) begin
-    tb_fail("a refresh fell into the ACT sequence");
-    return;
-  end
+  acts = eight_acts_since(start);
+  if (acts.size() == 0) return;
   $display("tb_hbmc: tRRD %0d, tFAW %0d: ACTs at +%0d +%0d +%0d +%0d, fifth at +%0d halves", t.rrd,
            t.faw, 0, acts[1].half - acts[0].half, acts[2].half - acts[0].half,
            acts[3].half - acts[0].half, acts[4].half - acts[0].half);
@@ -864,7 +838,6 @@ task automatic test_sched_latency();
       axi_burst first;
       axi_burst hit;
       int from_index;
-      int opened;
       int bank;
       bank  = (s == 0) ? sched_banks[p][0] : $urandom_range(build_banks() - 1);
       first = sched_burst(p, 0, bank, 40 + s, 1, 1, 0);
@@ -873,12 +846,7 @@ task automatic test_sched_latency();
       from_index = decoders[p/2].log.size();
       hit = sched_burst(p, 0, bank, 40 + s, 1, 2, 0);
       do_burst(hit);
-      opened = 0;
-      for (int k = from_index; k < decoders[p/2].log.size(); k++)
-        if (decoders[p/2].log[k].pc == p % 2 &&
-            decoders[p/2].log[k].kind inside {DEC_ACT, DEC_PREPB, DEC_PREAB, DEC_REFAB, DEC_REFPB})
-          opened++;
-      if (opened != 0) continue;
+      if (row_touched(p, from_index)) continue;
       samples++;
       $display("tb_hbmc: page hit on port %0d bank %0d: AR at %0d, first R beat %0d cycles later",
                p, bank, hit.t_addr, hit.t_first_data - hit.t_addr);
