@@ -2390,12 +2390,14 @@ carrying nonzero data and then wrong bytes, and ``tb_xstart`` passed.
 Results
 ~~~~~~~
 
-The four runs of ``chw_recfg`` and ``chw_csr`` used the RTL of revision
-4cdc96b, the last commit that changed the synthesized RTL, and were made
-again after it fixed the register races of design review rows Z1, Z2, Z4,
-R3-1 and R3-2. The other runs used revision 05ebae8. Their units' files are
-the same in both revisions, apart from three constants added to the shared
-package that those units do not use. All runs used the constraints and
+The four runs of ``chw_csr`` and ``chw_rdp`` used the RTL of revision
+c85accb, the last commit that changed the synthesized RTL, which counts both
+reports of a merged read event (design review row Z6) and gives every map
+check request its own reports (row R3-3). The two runs of ``chw_recfg`` used
+revision 4cdc96b, which fixed the register races of rows Z1, Z2, Z4, R3-1 and
+R3-2. The other runs used revision 05ebae8. Their units' files are the same
+in all three revisions, apart from three constants and the read event type
+added to the shared package, which those units do not use. All runs used the constraints and
 layout settings of this revision. Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
@@ -2453,16 +2455,16 @@ of the whole small build, so the wall times are only a rough guide.
      - 5:10
      - ``pnr-chw_recfg``
    * - ``chw_csr`` (``NUM_CHANNELS=1``, ``SID_BITS=0``, ``QUEUE_DEPTH=32``)
-     - 4cdc96b
-     - 9,625, 13,253
-     - 714.8
-     - 62.6
-     - 969.8
-     - 18.1
-     - 142 to 160, 77 to 87
+     - c85accb
+     - 9,715, 13,377
+     - 711.7
+     - 64.0
+     - 971.7
+     - 19.0
+     - 141 to 156, 75 to 85
      - 0, 0
      - pass
-     - 4:46
+     - 5:34
      - ``pnr-chw_csr``
    * - ``chw_pwr``
      - 05ebae8
@@ -2489,16 +2491,16 @@ of the whole small build, so the wall times are only a rough guide.
      - 6:58
      - ``pnr-chw_wdp``
    * - ``chw_rdp`` (``SID_BITS=0``)
-     - 05ebae8
-     - 36,695, 45,378
-     - 195.6
-     - 57.8
-     - 721.5
-     - 15.8
-     - 180 to 206, 106 to 124
+     - c85accb
+     - 36,731, 45,050
+     - 204.8
+     - 61.5
+     - 723.3
+     - 17.3
+     - 193 to 220, 112 to 129
      - 0, 0
      - pass
-     - 6:18
+     - 12:19
      - ``pnr-chw_rdp``
    * - ``chw_slot_pack`` (``SID_BITS=0``)
      - 05ebae8
@@ -2597,16 +2599,16 @@ of the whole small build, so the wall times are only a rough guide.
      - 12:49
      - ``pnr-large-chw_axi_port``
    * - ``chw_rdp`` (``SID_BITS=2``)
-     - 05ebae8
-     - 39,674, 49,514
-     - 167.9
-     - 59.6
-     - 700.3
-     - 15.8
-     - 197 to 221, 113 to 132
+     - c85accb
+     - 39,911, 50,668
+     - 178.0
+     - 54.9
+     - 707.6
+     - 14.8
+     - 202 to 225, 108 to 126
      - 0, 0
      - pass
-     - 5:54
+     - 13:06
      - ``pnr-large-chw_rdp``
    * - ``chw_train`` (``SID_BITS=2``)
      - 05ebae8
@@ -2621,16 +2623,16 @@ of the whole small build, so the wall times are only a rough guide.
      - 1:35
      - ``pnr-large-chw_train``
    * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
-     - 4cdc96b
-     - 21,942, 42,637
-     - 547.7
-     - 63.4
-     - 890.2
-     - 17.7
-     - 222 to 247, 124 to 143
+     - c85accb
+     - 22,173, 37,507
+     - 573.9
+     - 62.5
+     - 892.0
+     - 17.2
+     - 193 to 214, 107 to 124
      - 0, 0
      - pass
-     - 13:57
+     - 11:01
      - ``pnr-large-chw_csr``
    * - ``chw_recfg`` (``NUM_CHANNELS=4``)
      - 4cdc96b
