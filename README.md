@@ -5,11 +5,11 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-This is release 1.0, on revision 4cdc96b of the RTL. Every feature of the
+This is release 1.0, on revision c85accb of the RTL. Every feature of the
 requirements is built, and each target that `make pnr` runs has passed on
-this RTL: the layouts and equivalence checks of `chw_recfg` and `chw_csr`
-were run on 4cdc96b, and those of the other units on 05ebae8, whose files
-for them are the same. The known issues below list the targets that are
+this RTL: the layouts and equivalence checks of `chw_csr` and `chw_rdp` were
+run on c85accb, those of `chw_recfg` on 4cdc96b, and those of the other units
+on 05ebae8, whose files for them are the same. The known issues below list the targets that are
 missed. None of them is a data corruption or a hang while the device and the
 PHY work within their rules (row Z5 of the design review needs a PHY fault).
 
@@ -133,9 +133,9 @@ into shared functions of the AXI package.
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (480,659 cells) met with 3 ps to spare by the synthesis estimate of the layout, as on 05ebae8 (472,773 cells); large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make gatelevel` and of `make pnr-small-build` (small), `make synth` (large) | small 4cdc96b and 05ebae8, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units 4cdc96b changed) |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
-| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 42.3 ps (`chw_slot_pack`, large), least BC hold slack 10.6 ps (`chw_train`); `chw_txq` at the large build's parameters 289,193 cells, WC setup 54.5 ps; `chw_recfg` at the large build's parameters 24,508 cells, WC setup 295.7 ps | `make pnr-units`, `make pnr-large` | `chw_recfg` and `chw_csr` 4cdc96b, the other units 05ebae8, whose files for them are the same |
+| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 42.3 ps (`chw_slot_pack`, large), least BC hold slack 10.6 ps (`chw_train`); `chw_txq` at the large build's parameters 289,193 cells, WC setup 54.5 ps; `chw_csr` at the large build's parameters 37,507 cells, WC setup 573.9 ps; `chw_rdp` at the large build's parameters 50,668 cells, WC setup 178.0 ps | `make pnr-units`, `make pnr-large` | `chw_csr` and `chw_rdp` c85accb, `chw_recfg` 4cdc96b, the other units 05ebae8, whose files for them are the same |
 | layout of the whole small build, both corners | as above | met: 586,155 cells, WC setup 17.8 ps, BC hold 7.5 ps, no DRC violation, 36 minutes of layout at a peak of 7.1 GB | `make pnr-small-build` | 05ebae8 |
-| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | `chw_recfg` and `chw_csr` 4cdc96b, the other units and the whole small build 05ebae8 |
+| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | `chw_csr` and `chw_rdp` c85accb, `chw_recfg` 4cdc96b, the other units and the whole small build 05ebae8 |
 | gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` passes with no channel model violation and 438,700 bytes compared, and `tb_xstart` passes; on 05ebae8 `random`, `refresh_modes` and `pwr_self_refresh` passed with the same counts as in RTL | `make gatelevel` | 4cdc96b (run on ae91f71), 05ebae8 |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
