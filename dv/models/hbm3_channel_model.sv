@@ -37,6 +37,13 @@
 //   and 39, with ECC in T0, DPAR in T1, DBI in T2 and T5 and, on reads, SEV
 //   in T3. A DBI pin given its own eye (set_dbi_eye) follows that eye at its
 //   group's codes instead of the group's eye.
+// - A host write with any UI sent on a write code off the eye of its group,
+//   or with write DBI on off the eye of a DBI pin that has its own, is a
+//   violation, flagged once per burst. Writes to the reserved training row are
+//   left out, because a deskew sweep sends them on codes that may lie off the
+//   eye, and the testbench must name that row before the sweep. A test that
+//   moves an eye on purpose under host writes asks for them to be counted
+//   instead (expect_write_off_eye).
 // - WDQS pulses are counted per PC, two per CK with wdqs_run high in
 //   WDQS-to-CK mode. Run bits outside the mode and cycles whose run bits
 //   differ are counted apart.
@@ -88,6 +95,7 @@
 //   set_refresh_device(refresh_cfg_t)   the same, from the refresh registers
 //   set_storage_init(random, seed)  never-written bursts read random or zero
 //   set_train_row(pc, enable, row)  reserved training row, which names a wake
+//                                   and whose writes skip the eye check
 //   set_host_ecc(mode)              ECC pins checked as code, as zero, or not
 //   request_host_ecc(mode)          an update took this mode with its request
 //   commit_host_ecc()               the last requested mode is in force
@@ -102,6 +110,9 @@
 //                                   instead of inverted
 //   set_read_eye_stuck(bit)         off-eye reads are received low instead of
 //                                   inverted
+//   expect_write_off_eye(bit), write_off_eye_count()
+//                                   host write bursts off their eye counted,
+//                                   not flagged
 //   wdqs_count_clear(), wdqs_pulse_count(pc), wdqs_stray_count(pc),
 //   wdqs_split_count(pc), wdqs_first_run(pc), wdqs_last_run(pc)
 //   inject_read_pin(pc, pin, mode, bursts)  pin 0..31 DQ, 32..33 ECC
@@ -186,6 +197,11 @@ module hbm3_channel_model
   int need_cnop_pc;
   bit mrs_this_ck;
   bit skip_parity[2];
+
+  // Host write bursts off their write eye, the last one per PC
+  hbm3_burst off_eye_burst[MAX_PCS];
+  bit off_eye_expected = 1'b0;
+  int off_eye_bursts = 0;
 
   // Outputs of the frame just decoded, driven one clock later
   phy_rd_t read_next[2];
@@ -658,6 +674,46 @@ module hbm3_channel_model
     end
   endfunction
 
+  // Host write UI against the write eyes at the codes it is sent on
+  function automatic void check_write_eye(int pc, longint ui, bit valid);
+    hbm3_burst burst;
+    phy_delay_t delay = phy_delay[pc];
+    string where = "";
+    if (!valid || !data_bus.write_ui[pc].exists(ui)) return;
+    burst = data_bus.write_ui[pc][ui];
+    if (burst.training || burst == off_eye_burst[pc]) return;
+
+    for (int group = 0; group < DESKEW_GROUPS; group++) begin
+      int code = int'(delay.wr_code[group]);
+      int low = data_bus.write_eye_low[pc][group];
+      int high = data_bus.write_eye_high[pc][group];
+      if (data_bus.off_eye(code, low, high))
+        where = {where, $sformatf(" T%0d code %0d eye %0d..%0d", group, code, low, high)};
+      if (!burst.dbi_enable) continue;
+      for (int lane = 0; lane < DBI_BITS; lane++) begin
+        if (!GROUP_DBI[group][lane] || !data_bus.dbi_eye_set[pc][lane]) continue;
+        low  = data_bus.dbi_write_eye_low[pc][lane];
+        high = data_bus.dbi_write_eye_high[pc][lane];
+        if (data_bus.off_eye(code, low, high))
+          where = {where, $sformatf(" DBI%0d code %0d eye %0d..%0d", lane, code, low, high)};
+      end
+    end
+    if (where == "") return;
+
+    off_eye_burst[pc] = burst;
+    off_eye_bursts++;
+    if (off_eye_expected) return;
+    report.flag(V_WR_OFF_EYE, burst.command_half, $sformatf(
+                "host write of PC%0d bank %0d row %0d col %0d, UI %0d off its write eye:%s",
+                pc,
+                burst.bank,
+                burst.row,
+                burst.col,
+                ui - burst.start_ui,
+                where
+                ));
+  endfunction
+
   function automatic void data_frame();
     ui_pins_t driven;
     ui_pins_t captured;
@@ -671,6 +727,7 @@ module hbm3_channel_model
         driven.ecc = phy_wr[pc].ecc[slot];
         driven.sev = '0;
         driven.dpar = phy_wr[pc].dpar[slot];
+        check_write_eye(pc, ui, phy_wr[pc].valid[slot] === 1'b1);
         dpar_error = data_bus.write_ui_step(pc, ui, phy_wr[pc].valid[slot] === 1'b1, driven,
                                             phy_delay[pc], mr[0][5]);
         if (dpar_error && !wdqs_training()) begin
@@ -930,6 +987,14 @@ module hbm3_channel_model
 
   function automatic void set_read_eye_stuck(bit stuck);
     data_bus.read_eye_stuck = stuck;
+  endfunction
+
+  function automatic void expect_write_off_eye(bit expected);
+    off_eye_expected = expected;
+  endfunction
+
+  function automatic int write_off_eye_count();
+    return off_eye_bursts;
   endfunction
 
   function automatic void wdqs_count_clear();

@@ -92,6 +92,7 @@ package hbm3_model_pkg;
     V_WR_DPAR,
     V_WR_DBI_RULE,
     V_WR_ECC,
+    V_WR_OFF_EYE,
     V_CA_PARITY,
     V_APAR_UNCHECKED,
     V_NUM_KINDS

@@ -52,6 +52,9 @@ virtual class channel_proxy;
   pure virtual function void set_write_eye(int pc, int group, int low, int high);
   pure virtual function void set_write_eye_stuck(bit stuck);
   pure virtual function void set_read_eye_stuck(bit stuck);
+  // Host writes off their write eye counted instead of flagged
+  pure virtual function void expect_write_off_eye(bit expected);
+  pure virtual function int write_off_eye_count();
   pure virtual function void wdqs_count_clear();
   pure virtual function longint wdqs_pulse_count(int pc);
   pure virtual function longint wdqs_stray_count(int pc);

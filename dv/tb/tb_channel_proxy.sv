@@ -159,6 +159,14 @@ module tb_channel_proxy
       u_model.set_read_eye_stuck(stuck);
     endfunction
 
+    function void expect_write_off_eye(bit expected);
+      u_model.expect_write_off_eye(expected);
+    endfunction
+
+    function int write_off_eye_count();
+      return u_model.write_off_eye_count();
+    endfunction
+
     function void wdqs_count_clear();
       u_model.wdqs_count_clear();
     endfunction

@@ -119,11 +119,14 @@ endtask
 // a DPAR error, which it answers with DERR. The controller logs one DERR
 // event per cycle with DERR on the port. The device stores the inverted
 // pins, so the same lines are written again with the eye restored and read
-// back.
+// back. The model counts these bursts instead of flagging them, and every
+// one of them must have gone off the eye.
 task automatic test_points_dpar_write();
   int derr_before;
   int derr_after;
   int writes;
+  int off_eye_before;
+  int off_eye;
   int derr_cycles;
   bit counting;
   bit [AXI_ADDR_BITS-1:0] addr[32];
@@ -133,6 +136,8 @@ task automatic test_points_dpar_write();
   foreach (addr[n]) addr[n] = dram_addr(0, n % 8, 1 + n / 8, n % 4);
 
   err_count(EVT_DERR, derr_before);
+  off_eye_before = channels[0].write_off_eye_count();
+  channels[0].expect_write_off_eye(1);
   channels[0].set_write_eye(0, 1, 100, 200);
   writes = decoders[0].count(DEC_WR, 0, 0, ALL_TIME);
   derr_cycles = 0;
@@ -163,6 +168,10 @@ task automatic test_points_dpar_write();
             ));
 
   channels[0].set_write_eye(0, 1, 0, 255);
+  channels[0].expect_write_off_eye(0);
+  off_eye = channels[0].write_off_eye_count() - off_eye_before;
+  if (off_eye != 2 * $size(addr))
+    tb_fail($sformatf("%0d write bursts off the eye, expected %0d", off_eye, 2 * $size(addr)));
   foreach (addr[n]) void'(write_line(0, addr[n], n % 4));
   wait_idle(20_000, "writes on the eye");
   foreach (addr[n]) void'(read_line(0, addr[n], n % 4));

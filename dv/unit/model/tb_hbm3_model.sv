@@ -1265,9 +1265,11 @@ module tb_hbm3_model #(
   endtask
 
   // Separate read and write eyes per group: read codes of T2 and write codes
-  // of T4 start off their eyes and move inside at CK 126
+  // of T4 start off their eyes and move inside at CK 126. The host write
+  // sent off its eye is flagged, and a write to the training row on the same
+  // codes is not.
   task automatic case_deskew();
-    logic [255:0] data[3];
+    logic [255:0] data[4];
     longint b = BASE;
     logic [31:0] group2 = 32'h0000_E0E0;
     logic [31:0] group4 = 32'h1818_0000;
@@ -1277,6 +1279,8 @@ module tb_hbm3_model #(
     u_model.backdoor_write(0, 1, 9, 0, make_burst(data[0], '0));
     u_model.set_read_eye(0, 2, 40, 90);
     u_model.set_write_eye(0, 4, 10, 20);
+    u_model.set_train_row(0, 1'b1, 5);
+    expect_kind(V_WR_OFF_EYE, 1);
     delay.rd_code[2] = 30;
     delay.wr_code[4] = 30;
     delay_plan[0][0] = delay;
@@ -1284,8 +1288,10 @@ module tb_hbm3_model #(
     delay.wr_code[4] = 15;
     delay_plan[0][(b+88)/3] = delay;
     frames.act(b + 20, 0, 1, 9);
+    frames.act(b + 24, 0, 0, 5);
     frames.rd(b + 40, 0, 1, 0);
     frames.wr(b + 70, 0, 1, 1, data[1]);
+    frames.wr(b + 74, 0, 0, 0, data[3]);
     frames.wr(b + 90, 0, 1, 2, data[2]);
     frames.rd(b + 120, 0, 1, 0);
     run_out();
@@ -1302,6 +1308,11 @@ module tb_hbm3_model #(
              ));
     if (u_model.backdoor_read(0, 1, 9, 2).data !== data[2])
       fail("write inside its eye stored wrong data");
+    seen = u_model.backdoor_read(0, 0, 5, 0).data;
+    for (int ui = 0; ui < 8; ui++)
+      if ((seen[32*ui+:32] ^ data[3][32*ui+:32]) !== group4)
+        fail($sformatf(
+             "training write: UI %0d differs by %h", ui, seen[32*ui+:32] ^ data[3][32*ui+:32]));
   endtask
 
   // Off-eye reads received low with read DBI on: every group off its eye,

@@ -972,6 +972,7 @@ module tb_train #(
       cfg_map[pc] = '0;
       cfg_map[pc].train_row_en = 1'b1;
       cfg_map[pc].train_row = row_t'(16'h7ff0 + pc);
+      u_model.set_train_row(pc, 1'b1, int'(cfg_map[pc].train_row));
       csr_delay[pc] = '0;
       wdqs_edge[pc] = 128;
       u_model.set_wdqs_edge(pc, 128);
