@@ -195,6 +195,7 @@ task automatic test_dbi_train();
   int zero[DESKEW_GROUPS];
   int dbi_before;
   int corrected_before;
+  int start[NUM_CHANNELS];
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
@@ -212,11 +213,14 @@ task automatic test_dbi_train();
     set_port_eyes(p, eyes[p]);
     write_deskew_codes(p, on_eye_write, on_eye_read);
   end
-  // A write is answered before it reaches the device, so the lines are read
-  // back to know they went out on the codes in the eyes
+  // A write is answered before it reaches the device, and a read after it
+  // need not wait for it either, so we wait for the eight WR bursts of each
+  // PC on the pins before the codes go back to 0
+  foreach (channels[c]) start[c] = decoders[c].log.size();
   foreach (masters[p])
   for (int n = 0; n < 4; n++) void'(write_line(p, dram_addr(p, 2 + n, 2, n), n));
   wait_idle(20_000, "writes before the sweep");
+  wait_write_bursts(start, 8, "writes before the sweep");
   foreach (masters[p])
   for (int n = 0; n < 4; n++) void'(read_line(p, dram_addr(p, 2 + n, 2, n), n));
   wait_idle(20_000, "reads before the sweep");

@@ -1219,8 +1219,9 @@ endtask
 
 // The write response comes before the data reaches the device, so a test
 // that moves the eyes after its writes first waits here for every PC to see
-// its WR bursts since the log indices in start. The data follows the last WR
-// by WL and the PHY pipeline, which 64 cycles cover.
+// its WR bursts since the log indices in start. A channel whose index is
+// negative is not waited for. The data follows the last WR by WL and the PHY
+// pipeline, which 64 cycles cover.
 task automatic wait_write_bursts(int start[NUM_CHANNELS], int bursts, string what);
   int waited;
   bit short;
@@ -1230,6 +1231,7 @@ task automatic wait_write_bursts(int start[NUM_CHANNELS], int bursts, string wha
     foreach (channels[c])
     for (int pc = 0; pc < 2; pc++) begin
       int seen = 0;
+      if (start[c] < 0) continue;
       for (int k = start[c]; k < decoders[c].log.size(); k++)
       if (decoders[c].log[k].kind == DEC_WR && decoders[c].log[k].pc == pc) seen++;
       if (seen < bursts) short = 1;
@@ -1650,12 +1652,14 @@ task automatic test_train_zero_steps();
   wdqs_sweep_t sweep;
   deskew_sweep_t grid;
   int edges[MAX_PORTS];
+  int start[NUM_CHANNELS];
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
 
   sweep = '{low: 3, high: 60, step: 0, settle: 4, samples: 4};
   foreach (edges[p]) edges[p] = 10 + 5 * p;
+  foreach (channels[c]) start[c] = decoders[c].log.size();
   wdqs_round(sweep, edges, 1, 0, "WDQS STEP 0");
 
   sweep = '{low: 50, high: 50, step: 1, settle: 0, samples: 0};
@@ -1667,6 +1671,8 @@ task automatic test_train_zero_steps();
     tb_fail($sformatf("one code: channel %0d PC%0d ran %0d WDQS pulses, want at least 12", c, pc,
                       channels[c].wdqs_pulse_count(pc)));
 
+  // The queued writes of the first alignment end before the eyes move
+  wait_write_bursts(start, 2 * 24, "WDQS STEP 0");
   for (int p = 0; p < NUM_PORTS; p++) enable_train_row(p, TRAIN_ROW);
   same_eyes(eyes, make_eye(10, 30, 24, 36));
   grid = '{low: 8, high: 40, step: 0, coarse: 0};
@@ -1754,6 +1760,7 @@ task automatic test_train_update_race();
   int zero[DESKEW_GROUPS];
   train_window_t windows[$];
   int mrs_count;
+  int write_start[NUM_CHANNELS];
   train_model_setup();
   reset_dut();
   init_zeroed(4096);
@@ -1765,6 +1772,7 @@ task automatic test_train_update_race();
   channels[channel].set_wdqs_edge(0, edges[2*channel]);
   channels[channel].set_wdqs_edge(1, edges[2*channel+1]);
   start = decoders[channel].log.size();
+  foreach (write_start[c]) write_start[c] = (c == channel) ? start : -1;
   queue_lines(2 * channel, 24, reads);
   queue_lines(2 * channel + 1, 24, reads);
   apb.write(REG_TRAIN_CTRL, 32'(1) << channel);
@@ -1774,6 +1782,7 @@ task automatic test_train_update_race();
   update_channel(channel, standard_timing(), 8'h00);
   wait_train_idle(100_000, "update race");
   wait_idle(50_000, "update race");
+  wait_write_bursts(write_start, 2 * 24, "update race");
 
   check_wdqs_code(2 * channel, wdqs_expected(edges[2*channel], sweep), "update race");
   check_wdqs_code(2 * channel + 1, wdqs_expected(edges[2*channel+1], sweep), "update race");
