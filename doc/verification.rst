@@ -35,9 +35,14 @@ HBM3 channel model (``dv/models``)
    above each edge and Early codes for the half below, and it can be made
    noisy near its transitions. A DBI pin can be given an eye of its own at
    its group's codes. Off-eye pins are inverted, or received low in either
-   direction. The training tests with read DBI on take the low reads,
-   because read DBI decode turns a byte whose DQ and DBI pins are all
-   inverted back into the right data. Storage starts random or zero. Each
+   direction. A host write with any UI sent on a write code off its group's
+   eye (or, with write DBI on, off a DBI pin's own eye) is a violation, so a
+   test that moves an eye while posted writes are on their way fails at the
+   write. Writes to the reserved training row, which the testbench names to
+   the model whenever it programs MAP_TRAIN, are left out, because a deskew
+   sweep sends them on codes that may fail. The training tests with read DBI
+   on take the low reads, because read DBI decode turns a byte whose DQ and
+   DBI pins are all inverted back into the right data. Storage starts random or zero. Each
    violation is an ``$error``, so a test with a violation fails. Its header
    lists the decisions taken where the documents leave room.
    The testbench gives it the timing set. A test that commits a new set under
@@ -378,7 +383,10 @@ WR bursts of its 8192 line halves, and 64 cycles for their data, before it
 moves the eyes. With that change the eight runs of the test pass, as does
 the small read DBI run at revision 5cd5633 where the failure was first
 seen. At eaa09be that run passed without the change only because its
-writes happened to reach the device before the eyes moved. With the copy of
+writes happened to reach the device before the eyes moved. With the wait
+taken out again, the channel model's off-eye write check failed
+``top_train_deskew_example_small`` and ``top_train_deskew_example_rdbi_small``
+at the write, on 56 host write bursts each. With the copy of
 the channel model that swaps the two bursts of every line read, outside the
 project, ``top_perf_sequential_small`` failed on all 13,986 read beats and
 ``top_pwr_sr_stays_small`` on all 128. We did not repeat that run for the

@@ -318,12 +318,11 @@ a test, a probe, or a review of the design or of its tests.
   (`chw_recfg_arfm_checker`). Each channel model checks its own RAA at its
   MR8 write, so `top_arfm_change_large` would not see an MR8 that goes out
   while another channel's RAA is wrongly flagged zero.
-- The channel model stores a host write that arrives off its write eye as
-  received, without flagging it, so a test that moves the eyes while posted
-  writes are still on their way sees only wrong data later. The deskew
-  example test once did so. Other tests that change the eyes after traffic
-  (`test_points.svh`, `test_recfg_dp.svh`, `test_pickq.svh`) were not read
-  for the same race.
+- A test that moves the eyes while posted writes are still on their way
+  fails at the channel model's off-eye write check, but only in a run whose
+  timing lets a write arrive after the move. The training tests of
+  `test_train.svh` were read for that race only where they set eyes or
+  codes, so a race that no run hits yet can remain in them.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
