@@ -2383,12 +2383,13 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On the final RTL (revision ae91f71, whose RTL is that of 4cdc96b) ``make
-gatelevel`` ran once with its own synthesis, which gave 480,659 cells
-(84,850 of them registers) and met the clock by 3 ps by its estimate of the
-layout. ``random`` passed with 12,346 cycles, 438,700 bytes compared and no
-channel model violation, and ``tb_xstart`` passed. The testbench of that
-revision also checks the ECC pins of every write burst against the code.
+On the final RTL (revision c85accb) ``make gatelevel`` ran once with its own
+synthesis, which gave 477,706 cells (84,914 of them registers) and met the
+clock by 7 ps by its estimate of the layout. ``random`` passed with 12,346
+cycles, 438,700 bytes compared and no channel model violation, and
+``tb_xstart`` passed. The testbench of that revision also checks the ECC
+pins of every write burst against the code. On revision 4cdc96b the same
+run gave 480,659 cells, 3 ps and the same test results.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
