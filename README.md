@@ -131,7 +131,7 @@ into shared functions of the AXI package.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.0% to 93.9% per port (large build, seed 1), 92.5% to 94.6% (large, seed 2), 89.5% and 91.7% (small, seed 1) and 87.8% and 89.8% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | large 5d68cf4, small f560e9d (RTL of 4cdc96b); on 0bad4ae (RTL of 05ebae8) small 91.9% and 90.3%, and 90.1% and 90.9% |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (477,706 cells) met with 7 ps to spare by the synthesis estimate of the layout, 3 ps on 4cdc96b (480,659 cells); large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | small c85accb and 4cdc96b, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units 4cdc96b changed) |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (477,706 cells) met with 7 ps to spare by the synthesis estimate of the layout, 3 ps on 4cdc96b (480,659 cells); large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | small c85accb and 4cdc96b, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units 4cdc96b and c85accb changed) |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
 | layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 42.3 ps (`chw_slot_pack`, large), least BC hold slack 10.6 ps (`chw_train`); `chw_txq` at the large build's parameters 289,193 cells, WC setup 54.5 ps; `chw_csr` at the large build's parameters 37,507 cells, WC setup 573.9 ps; `chw_rdp` at the large build's parameters 50,668 cells, WC setup 178.0 ps | `make pnr-units`, `make pnr-large` | `chw_csr` and `chw_rdp` c85accb, `chw_recfg` 4cdc96b, the other units 05ebae8, whose files for them are the same |
 | layout of the whole small build, both corners | as above | met: 586,155 cells, WC setup 17.8 ps, BC hold 7.5 ps, no DRC violation, 36 minutes of layout at a peak of 7.1 GB | `make pnr-small-build` | 05ebae8 |
