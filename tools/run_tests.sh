@@ -12,12 +12,14 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 # A list argument names files of the build folder as @BUILD@
 build_root=$(dirname "$build")
-rm -rf "$build/cache" "$build"/run_* "$build/first.txt" "$build/rest.txt"
+rm -rf "$build/cache" "$build/first.txt" "$build/rest.txt"
 mkdir -p "$build/cache"
 
 # Each test's build: its file list, top and options other than plusargs.
-# The first test of a build compiles it into a cache; the others start from
-# a private copy, because a run rewrites the cache files.
+# The first test of a build compiles it into a cache, and the other tests
+# of the build share that folder. A run never writes a cache file in place
+# but links a new file over the old name, so tests side by side always read
+# whole files.
 run_one() {
   local name=$1 flist=$2 top=$3
   shift 3
@@ -37,9 +39,6 @@ run_one() {
   local start=$SECONDS
   if [ "${RUN_PHASE:-}" = first ]; then
     rm -rf "$cache" && mkdir -p "$cache"
-  else
-    [ -d "$cache" ] && cp -r --reflink=auto "$cache" "$build/run_$name"
-    cache=$build/run_$name
   fi
   # Each test runs on one simulation thread and one build thread. Poppy's
   # default of several threads gave the same logs but cost up to four times
@@ -53,7 +52,6 @@ run_one() {
      echo $? >"$log.rc"); } 2>&1)
   rc=$(cat "$log.rc")
   rm -f "$log.rc"
-  [ "${RUN_PHASE:-}" = first ] || rm -rf "$cache"
   # Processor time is printed beside wall time because it predicts an
   # unloaded run
   local took="$((SECONDS - start)) s, cpu $(( ${cpu% *} + ${cpu#* } )) s"
