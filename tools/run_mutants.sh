@@ -40,8 +40,10 @@ run_mutant() {
       *) args+=("${word//@BUILD@/$build_root}") ;;
     esac
   done
-  (cd "$tree" && "$root/scripts/slot.sh" timeout 900 poppy sim --timescale 1ns/1ps -F "$flist" --top "$top" \
-     --seed "$seed" "${args[@]}") >"$tree/sim.log" 2>&1
+  # One simulation and one build thread, as in the test runner, because each
+  # run holds a single job slot
+  (cd "$tree" && "$root/scripts/slot.sh" timeout 900 poppy sim --timescale 1ns/1ps --threads 1 \
+     --build-threads 1 -F "$flist" --top "$top" --seed "$seed" "${args[@]}") >"$tree/sim.log" 2>&1
   local rc=$?
   if grep -qE '^[^ ]+:[0-9]+: error:' "$tree/sim.log"; then
     echo "NOBUILD $id $unit"
