@@ -8,9 +8,9 @@ APB4 register port.
 This is release 1.0, on revision c85accb of the RTL. Every feature of the
 requirements is built, and each target that `make pnr` runs has passed on
 this RTL: the layouts and equivalence checks of `chw_csr` and `chw_rdp` were
-run on c85accb, those of `chw_recfg` on 4cdc96b, and those of the other units
-on 05ebae8, whose files for them are the same. The known issues below list the targets that are
-missed. None of them is a data corruption or a hang while the device and the
+run on c85accb, those of `chw_recfg` on 4cdc96b, and those of the other
+units on 05ebae8, whose files for them are the same. The known issues below
+list the targets that are missed. None of them is a data corruption or a hang while the device and the
 PHY work within their rules (row Z5 of the design review needs a PHY fault).
 
 Each AXI burst is split into 64 B lines, queued per PC and scheduled
@@ -206,6 +206,11 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
+- In the large build, a run of more than 10 map check requests as close as
+  APB allows can leave a request without a report of its own on a port,
+  because each port counts at most 7 waiting requests, as the register
+  document states. At the top level `top_map_check_back_to_back_*` sends runs
+  of up to three, and the register bench runs of 2, 10 and 16.
 - `top_perf_random_small` and `top_perf_random_s2_small` fail (marked
   xfail). On the final revision (f560e9d) port 0 reaches 89.5% of the
   activate bound against the 90% target on seed 1 (port 1 91.7%), and 87.8%
@@ -316,6 +321,9 @@ a test, a probe, or a review of the design or of its tests.
   timing lets a write arrive after the move. The training tests of
   `test_train.svh` were read for that race only where they set eyes or
   codes, so a race that no run hits yet can remain in them.
+- The testbench's `wait_status` counts 18 cycles for each STATUS poll,
+  which takes 19, so the time limits of the waits that use it are about 5%
+  longer than they read.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
