@@ -143,11 +143,11 @@ into shared functions of the AXI package.
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
-| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 2,026 s of processor time | `make formal` | 4cdc96b (`.ci/run` on f560e9d) |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 4cdc96b (`.ci/run` on f560e9d) |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,844 of 4,857) and 99.2% of branches (3,816 of 3,848) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | 4cdc96b (`.ci/run` on f560e9d) |
-| test plan's cover points | each hit at least once, or listed with a reason | 160 of 169 hit in the test step's logs, 9 listed with reasons; points have been added since, and the count over a whole test step was not taken again | `make coverage` | 05ebae8 (`.ci/run` on cd1ffba) |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | on f560e9d a run was stopped after 57 minutes, with lint, elab, formal, mutants and the coverage figures passed and 140 of 638 tests run (138 passed, 2 known failures, none failed); its test step had used 14,329 s and projects to about 39,000 s. On cd1ffba: 92 minutes and 31,193 s while layouts ran beside it, every step passed | `.ci/run` | 4cdc96b (f560e9d), 05ebae8 (cd1ffba) |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,401 s of processor time | `make formal` | c85accb (`.ci/run` on 1f82f84) |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | c85accb (`.ci/run` on 1f82f84) |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,865 of 4,878) and 99.2% of branches (3,822 of 3,854) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | c85accb (`.ci/run` on 1f82f84) |
+| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | c85accb (`.ci/run` on 1f82f84) |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | every step passed in 62 minutes (3,733 s) and 29,319 s of processor time, 23,429 s of it in the test step (647 tests: 641 passed, 6 known failures); on cd1ffba 92 minutes and 31,193 s while layouts ran beside it | `.ci/run` | c85accb (1f82f84), 05ebae8 (cd1ffba) |
 
 ## Known issues
 
@@ -184,16 +184,17 @@ a test, a probe, or a review of the design or of its tests.
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
   corner at its own tree.
-- CI misses its time limits. A run on f560e9d, on this machine with eight
-  cores, was stopped after 57 minutes to meet the landing time, with every
-  step but the test step passed, and its test step projects to about
-  39,000 s of processor time, against 35 minutes and about 12,000 s, so a
-  machine with two cores would not finish within two hours. Nearly all of it
-  is the 344 top-level tests, at about 185 s each in the large build and
-  40 s in the small one. Each test now runs on one simulation thread, which
-  cost up to four times less processor time than the default in paired runs
-  (`doc/verification.rst`), but the tests added since (preloaded throughput
-  runs, the update, ECC and review tests) took more than that saved. The
+- CI misses its time limits. The run on 1f82f84 (RTL of c85accb), on this
+  machine with eight cores, passed every step in 62 minutes and 29,319 s of
+  processor time, against 35 minutes and about 12,000 s, so a machine with
+  two cores would not finish within two hours. The test step took 23,429 s,
+  22,216 s of it in the 353 top-level tests, at 10 to 488 s each in the
+  large build and up to 92 s in the small one. Each test now runs on one
+  simulation and one build thread, and the tests of one build share the
+  first test's compiled cache instead of copying it. A run from that cache
+  still compiles, beside the simulation, the code that the first test did
+  not reach: in single runs `top_pwr_down_refresh_large` took 110 to 140 s
+  of processor time from it, against 46 to 56 s from its own cache. The
   simulator's compiled two-state mode fell back to a slow form for this
   testbench, so no test runs there.
 - `sched_conflict_refpb_refi_large` fails (marked xfail). At tREFI 1,500 CK
