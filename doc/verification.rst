@@ -595,69 +595,77 @@ and the run prints the wall and processor time of every step and, at the
 end, the processor time of the whole run. A step fails on any failed,
 crashed, timed-out or unparsed check, and the run fails when a step fails.
 
-The test runner compiles each file list, top and parameter set once and
-starts the other tests of that build from a copy of its compiled image, so a
-test pays only for its own run. A large top-level build takes about 30 s of
-processor time to compile and a small one about 5 s.
+The test runner compiles each file list, top and parameter set once, with
+its first test, and the other tests of that build start from the same
+compiled cache. A run still compiles the code that the first test did not
+reach, on one build thread beside the simulation, so a test pays for its own
+run and for part of a compile.
 
 CI aims at 30 minutes on eight cores and must end within 35. Its processor
 time must stay under about 12,000 s, so that a machine with two cores still
-ends within two hours. Both aims are missed. The run of all six steps on
-revision f12a642 took 3,489 s on eight cores and 25,086 s of processor time,
-with other work on the machine for part of the run. The run on cd1ffba,
-whose RTL is that of the release, passed every step in 5,528 s and 31,193 s
-of processor time, while layouts and equivalence checks ran beside it for
-most of its time, so its figures are high. A run on f560e9d, whose RTL is
-that of the release, was stopped after 57 minutes to meet the landing time.
-By then lint, elab, formal, mutants and the coverage figures had passed
-(99.7% of lines and 99.2% of branches), and 140 of the 638 tests had run,
-138 passed and two known failures, none failed. Its test step had used
-14,329 s of processor time, and the tests still to run project to about
-25,000 s more, mostly the large-build top-level tests left at about 185 s
-each. Separate runs of the throughput and update tests on that revision
-found ``top_perf_random_small`` at 89.5% of the activate bound on port 0,
-now a known failure.
+ends within two hours. Both aims are missed. The run on 1f82f84, whose RTL is
+that of the release (c85accb), passed every step in 3,733 s and 29,319 s of
+processor time, on this machine with no other work beside it. Its test step
+ran 647 tests, 641 passed and 6 known failures, and 353 top-level tests took
+22,216 s of its 23,429 s. The run on f12a642 took 3,489 s and 25,086 s, with
+other work on the machine for part of the run, and the run on cd1ffba 5,528 s
+and 31,193 s while layouts and equivalence checks ran beside it for most of
+its time.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
+     - 1f82f84, wall (s)
+     - 1f82f84, processor (s)
      - f12a642, wall (s)
      - f12a642, processor (s)
      - cd1ffba, wall (s)
      - cd1ffba, processor (s)
-     - Result on cd1ffba
+     - Result on 1f82f84
    * - test
+     - 3,727
+     - 23,429
      - 3,488
      - 18,934
      - 5,516
      - 23,940
-     - passed, 605 tests and 6 known failures
+     - passed, 647 tests, 641 passed and 6 known failures
    * - coverage
+     - 3,733
+     - 2,843
      - 3,489
      - 2,874
      - 5,526
      - 3,520
-     - passed, waiting for the test step's logs at the end
+     - passed, 99.7% of lines and 99.2% of branches, 170 of 179 cover points hit and 9 listed
    * - mutants
+     - 1,154
+     - 1,366
      - 1,503
      - 1,329
      - 2,457
      - 1,675
-     - passed
+     - passed, 43 killed, 4 proved equivalent, 2 waived
    * - formal
+     - 427
+     - 1,401
      - 620
      - 1,627
      - 1,274
      - 1,718
-     - passed
+     - passed, 20 tasks
    * - lint
+     - 353
+     - 268
      - 587
      - 311
      - 1,226
      - 328
      - passed
    * - elab
+     - 16
+     - 10
      - 26
      - 10
      - 85
@@ -665,7 +673,7 @@ now a known failure.
      - passed
 
 The test step is most of the time, and nearly all of it is the top-level
-tests of the large build. In the ``make test`` results of that run, they
+tests of the large build. In the ``make test`` results of the cd1ffba run, they
 took 15,231 s for 1.15 million simulated cycles (13.3 ms per cycle), while
 those of the small build took 2,312 s for about as many cycles (2.0 ms per
 cycle). A large-build test cost about as much per cycle when the ports were
