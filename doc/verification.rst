@@ -2431,6 +2431,8 @@ build's parameters ran beside the units of the small build, which ran one
 after another, and the other units at the large build's parameters followed
 two at a time. The machine was shared with other work, including the layout
 of the whole small build, so the wall times are only a rough guide.
+The four runs on c85accb were made side by side, each with three router
+threads, while a test run used the other cores.
 
 .. list-table::
    :header-rows: 1
