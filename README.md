@@ -127,8 +127,8 @@ into shared functions of the AXI package.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.0% to 96.3% per port (large build), 93.9% and 93.6% (small), every read compared | `make test TESTS=top_perf_sequential` | 5d68cf4 (RTL of 4cdc96b); 96.2% and 93.8% and 93.7% on 0bad4ae, 96.3% to 96.4% and 94.0% and 94.1% on 05ebae8 reading unwritten lines |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.0% to 93.9% per port (large build, seed 1), 92.5% to 94.6% (large, seed 2), 89.5% and 91.7% (small, seed 1) and 87.8% and 89.8% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | large 5d68cf4, small f560e9d (RTL of 4cdc96b); on 0bad4ae (RTL of 05ebae8) small 91.9% and 90.3%, and 90.1% and 90.9% |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.0% to 96.3% per port (large build), 93.9% and 93.6% (small), every read compared | `make test TESTS=top_perf_sequential` | 1f82f84 (RTL of c85accb), the same on 5d68cf4; 96.2% and 93.8% and 93.7% on 0bad4ae, 96.3% to 96.4% and 94.0% and 94.1% on 05ebae8 reading unwritten lines |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.0% to 93.9% per port (large build, seed 1), 92.5% to 94.6% (large, seed 2), 89.5% and 91.7% (small, seed 1) and 87.6% and 89.6% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 1f82f84 (RTL of c85accb), the same on 5d68cf4 but 87.8% and 89.8% on small seed 2; on 0bad4ae (RTL of 05ebae8) small 91.9% and 90.3%, and 90.1% and 90.9% |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (477,706 cells) met with 7 ps to spare by the synthesis estimate of the layout, 3 ps on 4cdc96b (480,659 cells); large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | small c85accb and 4cdc96b, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units 4cdc96b and c85accb changed) |
@@ -213,9 +213,9 @@ a test, a probe, or a review of the design or of its tests.
   document states. At the top level `top_map_check_back_to_back_*` sends runs
   of up to three, and the register bench runs of 2, 10 and 16.
 - `top_perf_random_small` and `top_perf_random_s2_small` fail (marked
-  xfail). On the final revision (f560e9d) port 0 reaches 89.5% of the
-  activate bound against the 90% target on seed 1 (port 1 91.7%), and 87.8%
-  on seed 2 (port 1 89.8%). On revision 0bad4ae, with the RTL of 05ebae8 and
+  xfail). On the final revision (1f82f84) port 0 reaches 89.5% of the
+  activate bound against the 90% target on seed 1 (port 1 91.7%), and 87.6%
+  on seed 2 (port 1 89.6%). On revision 0bad4ae, with the RTL of 05ebae8 and
   an earlier testbench, they gave 91.9% and 90.3%, and 90.1% and 90.9%. What
   moved the figure was not traced, and the small build has no margin on
   this target. With the
