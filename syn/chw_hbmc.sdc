@@ -49,10 +49,9 @@ set_load 2 $data_outputs
 #
 # The candidates and grants of the slot packer cross units within one cycle
 # (specification, Combinational crossings), so these ports take that table's
-# budgets instead of the common ones. Only the maximum delays change, since
-# the table gives no minimum. Each name is matched on the slot packer's side
-# of the crossing alone (candidates as inputs, grants and busy flags as
-# outputs), so the sources' own ports keep the common budgets.
+# budgets instead of the common ones. Each name is matched on the slot
+# packer's side of the crossing alone (candidates as inputs, grants and busy
+# flags as outputs), so the sources' own ports keep the common budgets.
 proc crossing_ports {ports pattern} {
   set found {}
   foreach port $ports {
@@ -66,6 +65,11 @@ proc crossing_ports {ports pattern} {
 # Candidates leave their sources from registers, which the driving cell
 # stands for. The held queue row candidate and the maintenance row candidate
 # pass one select of the channel glue on the way.
+#
+# Both groups take a minimum delay of 0. The common 50 ps stands for logic
+# outside the unit, and the register-fed candidates pass none, so they can
+# arrive right at the clock-to-Q. The table gives the glue's select only its
+# 80 ps at the slow corner and no least delay, so its minimum is 0 as well.
 set register_inputs {}
 foreach pattern {txq_pack_col_cand* refresh_pack_cand* refresh_pack_urgent*
   recfg_pack_row_cand* recfg_pack_mrs_cand* train_pack_col_cand* pwr_pack_cand*
@@ -78,10 +82,12 @@ foreach pattern {txq_pack_row_cand* train_pack_row_cand*} {
 }
 if {[llength $register_inputs] > 0} {
   set_input_delay -clock $port_clock -max 0 $register_inputs
+  set_input_delay -clock $port_clock -min 0 $register_inputs
   set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -from_pin CLK -pin QN $register_inputs
 }
 if {[llength $glue_inputs] > 0} {
   set_input_delay -clock $port_clock -max 80 $glue_inputs
+  set_input_delay -clock $port_clock -min 0 $glue_inputs
   set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -from_pin CLK -pin QN $glue_inputs
 }
 
