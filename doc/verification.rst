@@ -1102,21 +1102,20 @@ a unit's worst path often starts at a port that is a register in the whole
 design (``cfg_dp`` and ``cfg_map``, for example, come from ``chw_csr``).
 
 The crossing ports of ``chw_slot_pack`` are the exception. They take the
-budgets of the specification's table of combinational crossings, and only
-their maximum delays differ from the common ones:
+budgets of the specification's table of combinational crossings:
 
 .. list-table::
    :header-rows: 1
 
    * - Ports
-     - Maximum delay
+     - Delays
      - Reason
    * - candidates and urgency of the queue's columns, refresh,
        reconfiguration, training's columns and power, and the power exit flag
-     - input 0 ps, driven by a flip-flop
+     - input 0 ps, minimum 0 ps, driven by a flip-flop
      - register outputs of their sources
    * - ``txq_pack_row_cand``, ``train_pack_row_cand``
-     - input 80 ps, driven by a flip-flop
+     - input 80 ps, minimum 0 ps, driven by a flip-flop
      - one select of the channel glue after the register
    * - grants (``pack_*_grant``) other than the row grant of training
      - output 723 ps, so valid by 1300 ps
@@ -1129,9 +1128,16 @@ their maximum delays differ from the common ones:
      - register outputs that the receivers take early
 
 The output delays are the period less the uncertainty less the time by which
-the port must be valid. The port names are matched on the slot packer's side
-of each crossing only (candidates as inputs, grants as outputs), so the
-sources keep the common budgets on their own ports.
+the port must be valid, and the outputs keep the common 50 ps minimum. The
+candidate inputs take a minimum of 0 instead, because the flip-flop that
+drives them in the constraints already gives their earliest arrival (its
+clock-to-Q), and 50 ps on top of it would be outside delay that the source
+does not have. The specification gives the glue's select only its 80 ps at
+the slow corner and no least delay, so the two glue inputs take 0 as well.
+The port names are matched on the slot packer's side of each crossing only
+(candidates as inputs, grants as outputs), so the sources keep the common
+budgets on their own ports. No port of the whole build has one of these
+names, so its layout takes the common budgets on every port.
 
 Runs of this release
 ~~~~~~~~~~~~~~~~~~~~
