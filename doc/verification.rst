@@ -2198,13 +2198,13 @@ trees, and the repairs work against this safe bound. Sign-off then times
 each corner with the latency of that corner's own tree. The common 800 ps
 budget and the crossing budgets keep their values.
 
-For example, the register behind ``pack_train_rfc_busy[0]`` in
-``chw_slot_pack`` gets the clock 191 ps after the port at WC, and the flag
-reaches the port at 326 ps. It must be valid 200 ps after the edge at the
+For example, the register behind ``pack_train_rfc_busy[1]`` in
+``chw_slot_pack`` gets the clock 211 ps after the port at WC, and the flag
+reaches the port at 345 ps. It must be valid 200 ps after the edge at the
 receiving registers, and the earliest register of the WC tree sees the edge
-at 174 ps, so the flag is due at 374 ps and meets by 48 ps. Against the span
-of both corners it would be due at 295 ps, because the BC tree starts at
-95 ps, and it would miss by 31 ps. The flow's own reports of this unit show
+at 196 ps, so the flag is due at 396 ps and meets by 51 ps. Against the span
+of both corners it would be due at 304 ps, because the BC tree starts at
+104 ps, and it would miss by 42 ps. The flow's own reports of this unit show
 that miss, since they time against the span.
 
 The sign-off report (``6_signoff.rpt``) writes each corner's earliest and
@@ -2255,11 +2255,12 @@ conditions holds. The x that ``chw_refresh`` had on revision ``f03c1fc`` came
 from a FIFO read that could pass the end of its storage, and went away when
 the FIFO's read became an AND-OR over its entries. A proof that ends with no
 answer within its budget fails. The budget is 30 minutes, and 90 minutes on
-four threads for ``chw_slot_pack`` at the large build's parameters.
+four threads for ``chw_slot_pack`` at the large build's parameters, the
+slowest unit to prove, which has taken from 8 minutes to nearly an hour
+depending on the layout.
 
-Every unit netlist is decided, but ``chw_slot_pack`` at the large build's
-parameters needs close to an hour, and the whole small build has not been
-decided. Its layout was made again for its second full check, which had two
+Every unit netlist is decided, but the whole small build has not been. Its
+layout was made again for its second full check, which had two
 hours on six threads and ended with no answer. The checker compared 2,432
 outputs and 7,208 macro pins over 91,053 and 84,160 stored bits, found no
 relation between the registers of the two sides, and proposed that the
@@ -2308,6 +2309,12 @@ processor times.
      - pass
      - 3,392 s
      - 3.4 GB
+   * - ``chw_slot_pack`` (``SID_BITS=2``), routed
+     - 5b869c3
+     - four threads, 90-minute budget (``make pnr-large-chw_slot_pack``)
+     - pass
+     - 472 s (1,092 s of processor time)
+     - 3.7 GB
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
      - 05ebae8
      - two threads (``make pnr-large-chw_txq``)
@@ -2418,10 +2425,13 @@ c85accb, the last commit that changed the synthesized RTL, which counts both
 reports of a merged read event (design review row Z6) and gives every map
 check request its own reports (row R3-3). The two runs of ``chw_recfg`` used
 revision 4cdc96b, which fixed the register races of rows Z1, Z2, Z4, R3-1 and
-R3-2. The other runs used revision 05ebae8. Their units' files are the same
-in all three revisions, apart from three constants and the read event type
-added to the shared package, which those units do not use. All runs used the constraints and
-layout settings of this revision. Slacks
+R3-2. The two runs of ``chw_slot_pack`` used revision 5b869c3, which has the RTL
+of c85accb and the minimum delays of the candidate inputs. The other runs
+used revision 05ebae8. Their units' files are the same
+in all these revisions, apart from three constants and the read event type
+added to the shared package, which those units do not use. All runs used the
+layout settings of this revision and its constraints, which differ from the
+earlier ones only on ports that ``chw_slot_pack`` alone has. Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
 the earliest and latest arrival of ``clk`` at a register, which is also the
@@ -2438,7 +2448,10 @@ after another, and the other units at the large build's parameters followed
 two at a time. The machine was shared with other work, including the layout
 of the whole small build, so the wall times are only a rough guide.
 The four runs on c85accb were made side by side, each with three router
-threads, while a test run used the other cores.
+threads, while a test run used the other cores. The two runs on 5b869c3 were
+made side by side while top-level tests used six cores, at the small build's
+parameters with one router and one synthesis thread and at the large build's
+with two of each, and four threads for its equivalence check.
 
 .. list-table::
    :header-rows: 1
@@ -2528,16 +2541,16 @@ threads, while a test run used the other cores.
      - 12:19
      - ``pnr-chw_rdp``
    * - ``chw_slot_pack`` (``SID_BITS=0``)
-     - 05ebae8
-     - 42,087, 49,966
-     - 48.2
-     - 50.4
-     - 125.0
-     - 13.7
-     - 174 to 194, 95 to 110
+     - 5b869c3
+     - 42,087, 50,926
+     - 50.6
+     - 48.8
+     - 125.1
+     - 12.7
+     - 196 to 216, 104 to 121
      - 0, 0
      - pass
-     - 10:03
+     - 4:16
      - ``pnr-chw_slot_pack``
    * - ``chw_train`` (``SID_BITS=0``)
      - 05ebae8
@@ -2588,16 +2601,16 @@ threads, while a test run used the other cores.
      - 54:27
      - ``pnr-large-chw_txq``
    * - ``chw_slot_pack`` (``SID_BITS=2``)
-     - 05ebae8
-     - 97,373, 119,021
-     - 42.3
-     - 49.6
-     - 126.9
-     - 13.0
-     - 261 to 290, 150 to 167
+     - 5b869c3
+     - 97,373, 118,410
+     - 44.8
+     - 48.6
+     - 127.1
+     - 11.9
+     - 268 to 294, 153 to 170
      - 0, 0
-     - pass, 90-minute budget
-     - 17:20
+     - pass
+     - 6:38
      - ``pnr-large-chw_slot_pack``
    * - ``chw_refresh`` (``SID_BITS=2``)
      - 05ebae8
@@ -2686,8 +2699,8 @@ threads, while a test run used the other cores.
 
 Every run meets every layout check, and every routed netlist but one was
 proved equal to its RTL. The smallest setup margin at WC is on the busy
-flags of ``chw_slot_pack`` at both builds' parameters (48.2 ps at the small
-build's, see the example above, and 42.3 ps at the large build's). The
+flags of ``chw_slot_pack`` at both builds' parameters (50.6 ps at the small
+build's, see the example above, and 44.8 ps at the large build's). The
 smallest hold margin at BC is 10.6 ps, in ``chw_train``, whose two layouts
 gave the same routed netlist.
 
@@ -2706,13 +2719,20 @@ The next endpoints are in the page window's ``u_window.cand_q`` (62.3 ps),
 netlist was proved equal to the RTL in about 16 minutes, although the repair
 had rebuilt so much of its logic.
 
-The routed netlist of ``chw_slot_pack`` at the large build's parameters was
-proved equal to its RTL only with a longer budget. Its first check ended with
-no answer within 30 minutes (exit 2), with 539 compare points undecided. The
-same netlist was then proved in 56.5 minutes on four threads, so this unit's
-check now has 90 minutes and four threads (``pnr_large_equiv_chw_slot_pack``
-in the ``Makefile``). The router's timing repair rebuilt 1,140 cones of logic
-in this unit.
+The layout of ``chw_slot_pack`` on revision 05ebae8 at the large build's
+parameters gave a routed netlist that its first check did not decide within
+30 minutes (exit 2), with 539 compare points undecided. The same netlist was
+then proved in 56.5 minutes on four threads, so this unit's check now has 90
+minutes and four threads (``pnr_large_equiv_chw_slot_pack`` in the
+``Makefile``). The router's timing repair had rebuilt 1,140 cones of logic in
+that layout. The layout of revision 5b869c3 was proved in 8 minutes.
+
+Both layouts of ``chw_slot_pack`` were made again on revision 5b869c3, whose
+constraints give the candidate inputs a minimum delay of 0 (see Synthesis),
+so their hold checks at BC no longer count 50 ps outside the unit. Its RTL
+is that of c85accb. Synthesis gave the same cell counts as before, and the BC hold slack is
+12.7 ps and 11.9 ps at the small and large build's parameters, against
+13.7 ps and 13.0 ps before.
 
 The whole small build was laid out once more on the final RTL, with three
 router threads and three synthesis threads, beside the unit runs. Synthesis
