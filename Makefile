@@ -143,8 +143,8 @@ pnr_large_params_chw_axi_port := -G QUEUE_DEPTH=64 -G SID_BITS=2
 # the common utilization can take, so its die is drawn at 20%
 pnr_large_settings_chw_csr := CORE_UTILIZATION=20
 
-# The equivalence check of chw_slot_pack at two SID bits needs about an hour
-# on four threads: synthesis removes about 6,800 of its register bits as
+# The equivalence check of chw_slot_pack at two SID bits can need about an
+# hour on four threads: synthesis removes about 6,800 of its register bits as
 # constants or twins, and the checker takes long to relate the rest
 pnr_large_equiv_chw_slot_pack := EQUIV_BUDGET_S=5400 EQUIV_THREADS=4
 
