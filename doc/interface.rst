@@ -490,7 +490,10 @@ any change between such values. An update that starts while a SID of a PC is
 at 7 postponed waits until a REFab, sent in either mode, brings that SID to 6,
 and no SID leaves an update above 7. A tREFI below that latency is accepted,
 but the limits are not guaranteed. A charge past 8 postponed or a tenth
-payment in one tREFI then sets REFRESH_ALARM for the PC.
+payment in one tREFI then sets REFRESH_ALARM for the PC. Below tRFCab a
+REFab takes longer than a tREFI, so the debt never falls below 7 and an update
+of the channel, also one that would raise tREFI, never starts. Only a reset
+recovers from such a setting.
 
 Data on the pins
 ----------------
@@ -556,8 +559,9 @@ successful sweep loads the new codes into the registers, so software reads
 back what the PHY gets.
 
 A deskew window uses bank 0 (SID 0, BA 0) of its PC at row MAP_TRAIN.ROW and
-overwrites columns 0 and 1 of that row. Host accesses to the row answer DECERR
-and never reach the DRAM, so no host data is lost.
+overwrites columns 0 and 1 of that row. Host accesses to row MAP_TRAIN.ROW of
+every bank and SID of the port answer DECERR and never reach the DRAM, so no
+host data is lost.
 
 Training changes the latency that traffic sees, never its data or order:
 
@@ -572,8 +576,9 @@ Training changes the latency that traffic sees, never its data or order:
 * A WDQS-to-CK alignment stalls the whole channel like an update, for about
   steps x (SETTLE + SAMPLES + 2) cycles plus two MR8 sequences, which is up to
   about 3,600 cycles with the reset values.
-* With training at initialization enabled, INIT_DONE rises and the ports open
-  only after that training has finished.
+* With training at initialization enabled, each channel opens its ports once
+  its own training has reported, and INIT_DONE rises when every channel has
+  opened.
 
 Power states at the ports
 -------------------------
@@ -657,11 +662,14 @@ Where requests meet
 -------------------
 
 The memory order of a port is the order in which its line requests are
-inserted into the transaction queue. The port inserts the lines of its bursts
-in the order the bursts were accepted, one line per cycle per direction. A
-write line is inserted one cycle after its W beat is accepted at the earliest,
-and the first line of an exclusive write burst two cycles after. A read line
-and a write line can be inserted in the same cycle.
+inserted into the transaction queue. The port inserts one line request per
+AR beat and one per W beat, in the order the bursts were accepted and in beat
+order within a burst, one per cycle per direction. A burst of whole 64 B beats
+is therefore one request per line, and each beat of a narrow or FIXED burst,
+read or write, is a request of its own to its line. A write line is inserted
+one cycle after its W beat is accepted at the earliest, and the first line of
+an exclusive write burst two cycles after. A read line and a write line can be
+inserted in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -671,7 +679,7 @@ and a write line can be inserted in the same cycle.
    * - Read accepted after the BRESP of a write to an overlapping address
      - returns that write's data or newer data
    * - Read and write to overlapping addresses with no BRESP between them
-     - the order is free: the read returns the old or the new bytes, per line
+     - the order is free: each line request of the read returns the old or the new bytes of its line
    * - Two writes to one address
      - take effect in the order the port accepts their AW, which is also the order of their W data; a write that merges into a queued line keeps the newer bytes. BRESPs of different IDs can return in another order, so a master that needs an order between IDs waits for the first BRESP
    * - Reads with one ID
@@ -700,16 +708,21 @@ and a write line can be inserted in the same cycle.
      - corrected data, OKAY, the event is counted
    * - Read of a line with an uncorrectable burst
      - RRESP SLVERR with RUSER 1 on that beat
+   * - Read burst that fails the DPAR check
+     - only logged (class 3), and the response follows the ECC outcome
    * - Partial write whose old burst is uncorrectable
      - if the burst is not fully written by merged writes when the old data arrives, nothing is written, every write merged into that line answers SLVERR, and later reads return the old data poisoned
    * - Partial write to never-written memory without the initialization fill
      - as above, so software must either enable the fill or write whole 32 B bursts first
 
-Each beat of a FIXED write burst is a write of its own to the same line, and
-the table above applies to each of them. A read that meets such a burst
-therefore returns the line as it stood before the burst or after any one of
+Each beat of a narrow or FIXED write burst is a write of its own to its line,
+and the table above applies to each of them. A read that meets such a burst
+can therefore see the line as it stood before the burst or after any one of
 its beats. For example, a read ordered between beats 0 and 1 of a four-beat
-FIXED burst returns the bytes that beat 0 wrote, not those of beat 3.
+FIXED burst returns the bytes that beat 0 wrote, not those of beat 3. In the
+same way each beat of a narrow or FIXED read reads its line on its own, so a
+write can fall between two beats of one read. A beat never returns an older
+version of its line than an earlier beat of the port's reads returned.
 
 The exclusive monitor counts the bytes of an access as the beat size times the
 number of beats, for every burst type. An exclusive access is monitored when

@@ -77,7 +77,7 @@ Identification and control
      - INIT_DONE [0], FILL_DONE [1], ARFM_BUSY [2], UPDATE_BUSY [11:8]
      - RO
      - 0
-     - UPDATE_BUSY has one bit per channel
+     - FILL_DONE is set once every port has opened after initialization, after its fill when FILL_EN is set and without one when it is not. UPDATE_BUSY has one bit per channel
    * - 0x018
      - UPDATE
      - REQ [3:0]
@@ -95,7 +95,7 @@ Identification and control
      - REQ [8]
      - W1P
      - 0
-     - change every channel to LEVEL
+     - change every channel to LEVEL. RAA_EN must be set for the current level first, because without it no RAA is counted and the device's counters can still hold earlier ACTs when MR8 is written
    * - 0x020
      - IRQ_STATUS
      - one bit per event class [11:0]
@@ -181,7 +181,7 @@ Scheduler and refresh
      - RAA_EN [19:16]
      - RW
      - 0
-     - RAA counting and RFM scheduling
+     - bit n enables RAA counting and RFM scheduling at ARFM level n
    * - 0x054
      - RAASRF
      - [11:0]
@@ -423,7 +423,7 @@ Address map, per port
 
 A write to a port's map registers applies to the requests that the port accepts after the cycle in which the write's PREADY is high. A request accepted in that cycle or earlier keeps the old mapping, so software changes a map only while its port is idle.
 
-Each bit of the DRAM line address takes the line-address bit that its select names. DRAM line-address bits are numbered from the column pair up: CP0 to CP3 are bits 0 to 3, BA0 to BA3 bits 4 to 7, SID0 and SID1 bits 8 and 9, RA0 to RA14 bits 10 to 24. A build with fewer SID bits has a line address of 23 + SID_BITS bits, and its SID selects do not exist.
+Each bit of the DRAM line address takes the line-address bit that its select names. DRAM line-address bits are numbered from the column pair up: CP0 to CP3 are bits 0 to 3, BA0 to BA3 bits 4 to 7, SID0 and SID1 bits 8 and 9, RA0 to RA14 bits 10 to 24. These positions are the same in every build. A SID bit that the build lacks has no select and reads 0 wherever a DRAM line address is reported, as in ERR_LAST. The port's own line address, from which the selects take their bits, has 23 + SID_BITS bits.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +458,7 @@ Each bit of the DRAM line address takes the line-address bit that its select nam
      - ROW [14:0], EN [31]
      - RW
      - 0
-     - row reserved for deskew patterns, host accesses to it answer DECERR
+     - row reserved for deskew patterns. Host accesses to this row of every bank and SID of the port answer DECERR
    * - 0x40
      - PHY_WDQS
      - CODE [7:0], RUN [10:8]
@@ -485,7 +485,7 @@ The default map puts the line address in this order, lowest bit first: BA2, BA3,
 Error logs and interrupts
 -------------------------
 
-Every event class has a 16-bit saturating counter and a LAST register that records the source and detail of the most recent event. When several sources report the same class in one cycle, the counter adds all of them and LAST keeps the lowest-numbered source. Classes 0 to 5 are counted in read bursts. Each 32-byte burst that shows the condition is one event, so a 64-byte line read with one failed pin adds 2 to ERR_COUNT0 under any traffic. Each event also sets the class's bit in IRQ_STATUS. An event reported in cycle t is seen in the counter, LAST and IRQ_STATUS from cycle t+2. The interrupt output is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, and it changes in the same cycle as the status or enable bit that causes the change. An event in the same cycle as a write that clears its status bit or its counter is not lost.
+Every event class has a 16-bit saturating counter and a LAST register that records the source and detail of the most recent event. When several sources report the same class in one cycle, the counter adds all of them and LAST keeps the lowest-numbered source. Classes 0 to 5 are counted in read bursts. Each 32-byte burst that shows the condition is one event, so a 64-byte line read with one failed pin adds 2 to ERR_COUNT0 under any traffic. A narrow read reads its line once per beat, so each beat counts the bursts it reads. Class 10 counts one event per AXI burst, read or write, that has a DECERR line. Each event also sets the class's bit in IRQ_STATUS. An event reported in cycle t is seen in the counter, LAST and IRQ_STATUS from cycle t+2. The interrupt output is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, and it changes in the same cycle as the status or enable bit that causes the change. An event in the same cycle as a write that clears its status bit or its counter is not lost.
 
 =====  =================  ===================  ==========================================
 class  name               LAST source [30:28]  LAST detail [27:0]
@@ -511,7 +511,7 @@ A training failure is reported per PC. KIND is 1 for a WDQS-to-CK alignment, 2 f
 Illegal configuration
 ---------------------
 
-Three settings are refused or reported in class 9. A device whose DEV_ARFM bit is 0 knows only ARFM level 0 (HBM3 operations chapter, Table 37). While DEV_ARFM is 0 the level passed to reconfiguration is 0, whatever LEVEL holds. An ARFM request for another level is then dropped and logged, and so is an INIT_REQ write while LEVEL holds another level. The address map of a port is checked when software sets INIT_REQ or sets a bit of UPDATE. A map is illegal when two DRAM line-address bits select the same line-address bit, or a select is at or above the build's line-address width. The check takes up to 12 cycles, reports each illegal port once per request, and does not stop the request. The ports are checked one per cycle in turn, so in the large build a request can come while an earlier one still waits for some ports. Each port keeps up to 7 waiting requests and checks them one per visit, 8 cycles apart, so a report comes within 12 cycles plus 8 for each earlier request still waiting on its port, and within 60 cycles at most. A run of up to 10 requests as close as APB allows is reported in full. A request that finds 7 requests already waiting on a port gets no report of its own for that port. The check reports one port per cycle while APB can bring a request every third cycle, so no count could keep up with an endless run. MAP_STATUS shows the result of the check at any time, so software can read it before starting initialization.
+Three settings are refused or reported in class 9. A device whose DEV_ARFM bit is 0 knows only ARFM level 0 (HBM3 operations chapter, Table 37). While DEV_ARFM is 0 the level passed to reconfiguration is 0, whatever LEVEL holds. An ARFM request for another level is then dropped and logged with detail 1. An INIT_REQ write while LEVEL holds another level is logged with detail 1 as well, and initialization runs at level 0. The address map of a port is checked when software sets INIT_REQ or sets a bit of UPDATE. A map is illegal when two DRAM line-address bits select the same line-address bit, or a select is at or above the build's line-address width. The check takes up to 12 cycles, reports each illegal port once per request, and does not stop the request. The ports are checked one per cycle in turn, so in the large build a request can come while an earlier one still waits for some ports. Each port keeps up to 7 waiting requests and checks them one per visit, 8 cycles apart, so a report comes within 12 cycles plus 8 for each earlier request still waiting on its port, and within 60 cycles at most. A run of up to 10 requests as close as APB allows is reported in full. A request that finds 7 requests already waiting on a port gets no report of its own for that port. The check reports one port per cycle while APB can bring a request every third cycle, so no count could keep up with an endless run. MAP_STATUS shows the result of the check at any time, so software can read it before starting initialization.
 
 The data paths follow a read latency (MR2 OP[7:0]) of 4 to 63 and a write latency (MR1 OP[4:0]) of 4 to 31. The MR1 and MR2 shadows are checked as they stand in the access cycle of each write that sets INIT_REQ or a bit of UPDATE.
 

@@ -3,12 +3,13 @@ Chippewa-HBMC block specification
 
 Chippewa-HBMC connects one 512-bit AXI4 port per HBM3 pseudo channel to up to
 four HBM3 channels through a 1:3 PHY. A port owns the memory of exactly one PC.
-Each request is split into 64 B lines, queued per PC, scheduled first-ready
-first-come onto a row and column bus shared by the two PCs of a channel, and
-its data returns through a reorder buffer. Refresh, refresh management,
-reconfiguration, training and power states use the same command path, so every
-command on the pins passes one legality check. The ports, frame and timing rules
-are in :doc:`interface`, the registers in :doc:`registers`.
+Each request is split into line requests, one per beat, queued per PC,
+scheduled first-ready first-come onto a row and column bus shared by the two
+PCs of a channel, and its data returns through a reorder buffer. Refresh,
+refresh management, reconfiguration, training and power states use the same
+command path, so every command on the pins passes one legality check. The
+ports, frame and timing rules are in :doc:`interface`, the registers in
+:doc:`registers`.
 
 .. code-block:: text
 
@@ -1018,8 +1019,11 @@ paid ahead, which REFpb does by no more than the rest of one round.
 Software must keep tREFI at or above *L*, and the registers do not check it.
 Below *L* refresh runs by the same rules, but the limits are not guaranteed.
 A charge that takes a SID past 8 postponed, or a payment that finds nine in
-the window, sets REFRESH_ALARM for the PC. The debt is still counted, so
-refresh catches up once tREFI is raised.
+the window, sets REFRESH_ALARM for the PC. The debt is still counted, and an
+update waits while a SID is at 7 postponed (`Reconfiguration`_). Below tRFCab
+a REFab takes longer than a tREFI, so the debt never falls below 7 and no
+update starts, also not one that raises tREFI. Only a reset recovers from such
+a setting.
 
 A new tREFI takes effect in the cycle of the commit. The timer keeps the CK
 it has counted since the last charge, and the rule depends on that count *C*
@@ -1193,13 +1197,15 @@ pending set, and a later request replaces it, as for the ARFM level below.
 The two sets hold 688 flops per lane once synthesis has dropped the fields
 that are loaded with zero.
 
-The bank timers keep the values written by commands granted before the
-commit. An update that raises tRC or tFAW therefore commits no earlier than
-the larger of the two new values after the last PREab of the update, which
-comes after every earlier ACT, so the first ACT after the commit meets the new
-values. For example, raising tRC from 69 to 72 CK delays the commit until
-72 CK after the second PREab. An update that raises neither, which includes
-every MRS-only update, commits as soon as tMOD allows.
+The update's own PREab, its MRS commands and the waits up to its commit (tRP,
+tRDMRS, tMRD and tMOD) follow the timing set in force before the commit, and
+the new set applies from the commit. The bank timers keep the values written by
+commands granted before the commit. An update that raises tRC or tFAW therefore
+commits no earlier than the larger of the two new values after the last PREab
+of the update, which comes after every earlier ACT, so the first ACT after the
+commit meets the new values. For example, raising tRC from 69 to 72 CK delays
+the commit until 72 CK after the second PREab. An update that raises neither,
+which includes every MRS-only update, commits as soon as tMOD allows.
 
 An ARFM level change quiesces every channel, drains RAA to zero (RFMab where
 the device recognizes RFM at the current level, otherwise REF paying RAADEC),
@@ -1524,9 +1530,10 @@ Training at initialization
 
 When WDQS_AT_INIT or DESKEW_AT_INIT is set, ``chw_recfg`` commits the timing
 set after the initial MRS writes and then waits with the ports closed until the
-alignment and the sweeps started at initialization have reported. Only then do
-the fill (when enabled) and the opening of the ports follow, and INIT_DONE
-rises. No host burst therefore goes out on untrained codes. The channel is in
+alignment and the sweeps started at initialization have reported. Each
+channel's lane waits for its own channel's training only, and then fills (when
+enabled) and opens that channel's ports. INIT_DONE rises when every channel has
+opened. No host burst therefore goes out on untrained codes. The channel is in
 the normal mode and refresh runs during this time.
 
 A reset of the controller ends every run at once. In the first cycle after it

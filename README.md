@@ -13,13 +13,12 @@ units on 05ebae8, whose files for them are the same. The known issues below
 list the targets that are missed. None of them is a data corruption or a hang while the device and the
 PHY work within their rules (row Z5 of the design review needs a PHY fault).
 
-Each AXI burst is split into 64 B lines, queued per PC and scheduled
-first-ready first-come onto the row and column slots that the two PCs of a
-channel share, and read data returns through a reorder buffer. Refresh,
+Each AXI burst is split into line requests, one per beat, queued per PC and
+scheduled first-ready first-come onto the row and column slots that the two PCs
+of a channel share, and read data returns through a reorder buffer. Refresh,
 refresh management, reconfiguration, training and power states send their
-commands through the same slot packer, so every command on the pins passes
-one legality check. The data paths of each PC add and check host ECC, DBI
-and DPAR.
+commands through the same slot packer, so every command on the pins passes one
+legality check. The data paths of each PC add and check host ECC, DBI and DPAR.
 
 ```
  AXI port (per PC)                           per channel
@@ -61,7 +60,7 @@ and the reference model every response in all of them. A test name ending in
 
 | feature | unit | top-level test |
 | --- | --- | --- |
-| AXI4 slave per PC: INCR, WRAP and FIXED bursts, narrow sizes and strobes, W ahead of or behind AW, bursts split into 64 B lines | `chw_axi_port` (`chw_axi_wr`, `chw_axi_rd_split`, `chw_axi_burst_split`) | `top_random_*`, `top_ordering_*` |
+| AXI4 slave per PC: INCR, WRAP and FIXED bursts, narrow sizes and strobes, W ahead of or behind AW, one line request per beat, so a burst of whole 64 B beats is one request per line and each beat of a narrow or FIXED burst is a request of its own | `chw_axi_port` (`chw_axi_wr`, `chw_axi_rd_split`, `chw_axi_burst_split`) | `top_random_*`, `top_ordering_*` |
 | Whole read bursts in order per ID through a reorder buffer of one row per queue entry | `chw_axi_rd`, `chw_axi_id_chain` | `top_random_*`, `top_stream_rl16_*` |
 | Read-after-write to one address and merged write-after-write | `chw_txq` (`chw_txq_wrq`, `chw_txq_rdq`), `chw_axi_wbuf` | `top_ordering_*` |
 | Partial writes by read-modify-write that never store poison, and an optional fill of the configured capacity at initialization | `chw_txq`, `chw_axi_wbuf`, `chw_recfg_lane` | `top_rmw_fill_*`, `top_rmw_nofill_*`, `top_poison_partial_*` |
