@@ -53,7 +53,7 @@ module chw_axi_port
     input  logic                           rdp_axi_rob_valid,
     input  qidx_t                          rdp_axi_rob_row,
     input  logic       [AXI_DATA_BITS-1:0] rdp_axi_rob_data,
-    input  logic                           rdp_axi_rob_poison,
+    input  line_halves_t                   rdp_axi_rob_poison,
     input  logic                           recfg_axi_fill_req,
     output logic                           axi_recfg_fill_done,
     input  logic                           recfg_axi_open,

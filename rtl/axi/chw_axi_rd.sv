@@ -11,41 +11,41 @@ module chw_axi_rd
     parameter int SID_BITS = 2,
     localparam int ROB_INDEX_BITS = $clog2(QUEUE_DEPTH)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  map_cfg_t                       cfg_map,
-    input  logic                           recfg_axi_open,
-    input  logic                           fill_done,
-    input  logic                           fill_done_next,
-    input  axi_ax_t                        s_axi_ar,
-    input  logic                           s_axi_arvalid,
-    output logic                           s_axi_arready,
-    output axi_r_t                         s_axi_r,
-    output logic                           s_axi_rvalid,
-    input  logic                           s_axi_rready,
-    output logic                           axi_txq_rd_valid,
-    input  logic                           txq_axi_rd_ready,
-    output dram_line_t                     axi_txq_rd_line,
-    output qidx_t                          axi_txq_rd_rob_row,
-    input  logic                           rdp_axi_rob_valid,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  map_cfg_t                         cfg_map,
+    input  logic                             recfg_axi_open,
+    input  logic                             fill_done,
+    input  logic                             fill_done_next,
+    input  axi_ax_t                          s_axi_ar,
+    input  logic                             s_axi_arvalid,
+    output logic                             s_axi_arready,
+    output axi_r_t                           s_axi_r,
+    output logic                             s_axi_rvalid,
+    input  logic                             s_axi_rready,
+    output logic                             axi_txq_rd_valid,
+    input  logic                             txq_axi_rd_ready,
+    output dram_line_t                       axi_txq_rd_line,
+    output qidx_t                            axi_txq_rd_rob_row,
+    input  logic                             rdp_axi_rob_valid,
     // The small build leaves the upper row bit unused
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qidx_t                          rdp_axi_rob_row,
+    input  qidx_t                            rdp_axi_rob_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [AXI_DATA_BITS-1:0] rdp_axi_rob_data,
-    input  logic                           rdp_axi_rob_poison,
-    output logic                           rd_excl_set_valid,
-    output axi_id_t                        rd_excl_set_id,
-    output logic       [AXI_ADDR_BITS-1:0] rd_excl_set_addr,
-    output excl_size_t                     rd_excl_set_size_log2,
-    output logic                           rd_decerr_burst,
-    output logic                           rd_busy
+    input  logic         [AXI_DATA_BITS-1:0] rdp_axi_rob_data,
+    input  line_halves_t                     rdp_axi_rob_poison,
+    output logic                             rd_excl_set_valid,
+    output axi_id_t                          rd_excl_set_id,
+    output logic         [AXI_ADDR_BITS-1:0] rd_excl_set_addr,
+    output excl_size_t                       rd_excl_set_size_log2,
+    output logic                             rd_decerr_burst,
+    output logic                             rd_busy
 );
 
   typedef logic [ROB_INDEX_BITS-1:0] rob_index_t;
   typedef logic [ROB_INDEX_BITS:0] rob_count_t;
 
-  localparam int ROB_WIDTH = AXI_DATA_BITS + 1;
+  localparam int ROB_WIDTH = AXI_DATA_BITS + LINE_HALVES;
 
   // AR queue and split
   logic split_busy;
@@ -60,6 +60,7 @@ module chw_axi_rd
   /* verilator lint_off UNUSEDSIGNAL */
   axi_beat_t beat;
   /* verilator lint_on UNUSEDSIGNAL */
+  line_halves_t beat_halves;
   dram_line_t beat_dram_line;
   logic beat_map_decerr;
 
@@ -73,6 +74,7 @@ module chw_axi_rd
   logic [QUEUE_DEPTH-1:0] next_valid_q;
   axi_id_t [QUEUE_DEPTH-1:0] id_q;
   rob_index_t [QUEUE_DEPTH-1:0] next_q;
+  line_halves_t [QUEUE_DEPTH-1:0] halves_q;
 
   logic free_kept_valid;
   rob_index_t free_kept_row;
@@ -109,7 +111,9 @@ module chw_axi_rd
   rob_index_t write_next;
   axi_id_t write_id;
   logic [AXI_DATA_BITS-1:0] write_data_q;
-  logic write_poison_q;
+  line_halves_t write_poison_q;
+  line_halves_t write_halves;
+  logic write_beat_poison;
 
   // ID order
   logic [QUEUE_DEPTH-1:0] blocked;
@@ -148,6 +152,7 @@ module chw_axi_rd
   logic r2_last_q;
   logic r2_decerr_q;
   logic r2_excl_q;
+  line_halves_t r2_halves_q;
   logic r_ready;
   logic burst_decerr_q;
 
@@ -171,6 +176,8 @@ module chw_axi_rd
   logic arrival_next_known;
   rob_index_t arrival_next_row;
   logic [ROB_WIDTH-1:0] rob_read_data;
+  line_halves_t read_poison;
+  logic read_beat_poison;
   logic r3_load;
   axi_r_t r3_next;
   logic beat_decerr;
@@ -192,6 +199,7 @@ module chw_axi_rd
       .beat_insert_next(beat_insert_next),
       .beat_ready      (beat_ready),
       .beat            (beat),
+      .beat_halves     (beat_halves),
       .beat_dram_line  (beat_dram_line),
       .beat_decerr     (beat_map_decerr),
       .busy            (split_busy)
@@ -304,10 +312,12 @@ module chw_axi_rd
     write_next_valid = |(next_valid_q & write_select_q);
     write_next = '0;
     write_id = '0;
+    write_halves = '0;
     for (int row = 0; row < QUEUE_DEPTH; row++) begin
       if (write_select_q[row]) begin
         write_next |= next_q[row];
         write_id |= id_q[row];
+        write_halves |= halves_q[row];
       end
     end
   end
@@ -449,6 +459,7 @@ module chw_axi_rd
       next_valid_q <= '0;
       id_q <= '0;
       next_q <= '0;
+      halves_q <= '0;
     end else begin
       if (rob_read) busy_q[rob_read_row] <= 1'b0;
       if (bypass) busy_q[write_row_q] <= 1'b0;
@@ -466,6 +477,7 @@ module chw_axi_rd
         excl_q[alloc_row] <= beat.excl;
         next_valid_q[alloc_row] <= 1'b0;
         id_q[alloc_row] <= beat.id;
+        halves_q[alloc_row] <= beat_halves;
       end
     end
   end
@@ -512,16 +524,24 @@ module chw_axi_rd
       r2_last_q <= 1'b0;
       r2_decerr_q <= 1'b0;
       r2_excl_q <= 1'b0;
+      r2_halves_q <= '0;
     end else if (rob_read) begin
       r2_valid_q <= 1'b1;
       r2_id_q <= id_q[rob_read_row];
       r2_last_q <= last_q[rob_read_row];
       r2_decerr_q <= decerr_q[rob_read_row];
       r2_excl_q <= excl_q[rob_read_row];
+      r2_halves_q <= halves_q[rob_read_row];
     end else if (r2_move) begin
       r2_valid_q <= 1'b0;
     end
   end
+
+  // A beat is poisoned by the halves its byte lanes come from, so a narrow
+  // beat of a clean half reads OKAY beside an uncorrectable one
+  assign read_poison = rob_read_data[AXI_DATA_BITS+:LINE_HALVES];
+  assign write_beat_poison = |(write_poison_q & write_halves);
+  assign read_beat_poison = |(read_poison & r2_halves_q);
 
   // R beat into the skid buffer. A bypass needs R2 empty and R2 moves only
   // when full, so R2's valid picks the source and the late bypass decision
@@ -531,19 +551,19 @@ module chw_axi_rd
       r3_next.id   = write_id;
       r3_next.data = write_data_q;
       r3_next.last = write_last;
-      r3_next.user = write_poison_q;
+      r3_next.user = write_beat_poison;
       beat_decerr  = 1'b0;
-      if (write_poison_q) r3_next.resp = AXI_RESP_SLVERR;
+      if (write_beat_poison) r3_next.resp = AXI_RESP_SLVERR;
       else if (write_excl) r3_next.resp = AXI_RESP_EXOKAY;
       else r3_next.resp = AXI_RESP_OKAY;
     end else begin
       r3_next.id   = r2_id_q;
       r3_next.data = r2_decerr_q ? '0 : rob_read_data[AXI_DATA_BITS-1:0];
       r3_next.last = r2_last_q;
-      r3_next.user = rob_read_data[AXI_DATA_BITS] && !r2_decerr_q;
+      r3_next.user = read_beat_poison && !r2_decerr_q;
       beat_decerr  = r2_decerr_q;
       if (r2_decerr_q) r3_next.resp = AXI_RESP_DECERR;
-      else if (rob_read_data[AXI_DATA_BITS]) r3_next.resp = AXI_RESP_SLVERR;
+      else if (read_beat_poison) r3_next.resp = AXI_RESP_SLVERR;
       else if (r2_excl_q) r3_next.resp = AXI_RESP_EXOKAY;
       else r3_next.resp = AXI_RESP_OKAY;
     end

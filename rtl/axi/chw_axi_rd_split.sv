@@ -10,23 +10,24 @@ module chw_axi_rd_split
 #(
     parameter int SID_BITS = 2
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  map_cfg_t   cfg_map,
+    input  logic         clk,
+    input  logic         rst_n,
+    input  map_cfg_t     cfg_map,
     // AxCACHE, AxPROT and AxQOS are accepted and ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  axi_ax_t    s_axi_ar,
+    input  axi_ax_t      s_axi_ar,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       s_axi_arvalid,
-    output logic       s_axi_arready,
-    output logic       beat_valid,
-    output logic       beat_insert,
-    output logic       beat_insert_next,
-    input  logic       beat_ready,
-    output axi_beat_t  beat,
-    output dram_line_t beat_dram_line,
-    output logic       beat_decerr,
-    output logic       busy
+    input  logic         s_axi_arvalid,
+    output logic         s_axi_arready,
+    output logic         beat_valid,
+    output logic         beat_insert,
+    output logic         beat_insert_next,
+    input  logic         beat_ready,
+    output axi_beat_t    beat,
+    output line_halves_t beat_halves,
+    output dram_line_t   beat_dram_line,
+    output logic         beat_decerr,
+    output logic         busy
 );
 
   // Burst fields that the later beats of a burst need
@@ -187,6 +188,11 @@ module chw_axi_rd_split
     beat.excl_addr = ctx_q.excl_addr;
     beat.excl_size_log2 = ctx_q.excl_size_log2;
   end
+
+  // Halves of the line that the beat's byte lanes come from
+  assign beat_halves = {
+    addr_q[BURST_OFFSET_BITS] || (ctx_q.size >= 3'(LINE_OFFSET_BITS)), !addr_q[BURST_OFFSET_BITS]
+  };
 
   assign beat_valid = beat_valid_q;
   assign beat_insert = beat_insert_q;

@@ -1,6 +1,7 @@
 // Routes decoded read bursts of one pseudo channel by tag. ROB halves are
 // paired into lines in a small table of flops and leave through a two-entry
-// completion queue, one line per cycle into the ROB's only write port. RMW
+// completion queue, one line per cycle into the ROB's only write port, with
+// the poison of each half kept apart for the beats that read only one. RMW
 // fills and training reads share a RAM queue, one half per cycle. Each burst
 // with an error gives one event report. Reports leave one per cycle, and two of
 // one cycle that find no room for both share an entry with a count per class.
@@ -20,7 +21,7 @@ module chw_rd_route
     output logic                               rdp_axi_rob_valid,
     output qidx_t                              rdp_axi_rob_row,
     output logic           [AXI_DATA_BITS-1:0] rdp_axi_rob_data,
-    output logic                               rdp_axi_rob_poison,
+    output line_halves_t                       rdp_axi_rob_poison,
     output logic                               rdp_fill_valid,
     output qidx_t                              rdp_fill_row,
     output logic                               rdp_fill_half,
@@ -45,7 +46,7 @@ module chw_rd_route
   typedef struct packed {
     qidx_t index;
     logic [AXI_DATA_BITS-1:0] data;
-    logic poison;
+    line_halves_t poison;
   } completion_t;
 
   typedef struct packed {
@@ -103,6 +104,11 @@ module chw_rd_route
   function automatic logic [AXI_DATA_BITS-1:0] join_halves(input logic half, input burst_dq_t data,
                                                            input burst_dq_t other);
     return half ? {data, other} : {other, data};
+  endfunction
+
+  function automatic line_halves_t join_poison(input logic half, input logic poison,
+                                               input logic other);
+    return half ? {poison, other} : {other, poison};
   endfunction
 
   // Thermometer count of two lane reports
@@ -173,7 +179,11 @@ module chw_rd_route
       completion_push_data[0] = '{
           index: burst_info[0].tag.index,
           data: join_halves(burst_info[0].tag.half, burst_data[0], burst_data[1]),
-          poison: burst_uncorrectable[0] || burst_uncorrectable[1]
+          poison:
+          join_poison
+          (
+            burst_info[0].tag.half, burst_uncorrectable[0], burst_uncorrectable[1]
+          )
       };
     end else begin
       for (int i = 0; i < 2; i++) begin
@@ -184,7 +194,11 @@ module chw_rd_route
           completion_push_data[push_index] = '{
               index: burst_info[i].tag.index,
               data: join_halves(burst_info[i].tag.half, burst_data[i], hit_data[i].data),
-              poison: burst_uncorrectable[i] || hit_data[i].poison
+              poison:
+              join_poison
+              (
+                burst_info[i].tag.half, burst_uncorrectable[i], hit_data[i].poison
+              )
           };
         end
       end

@@ -22,7 +22,7 @@ module chw_rdp
     output logic                           rdp_axi_rob_valid,
     output qidx_t                          rdp_axi_rob_row,
     output logic       [AXI_DATA_BITS-1:0] rdp_axi_rob_data,
-    output logic                           rdp_axi_rob_poison,
+    output line_halves_t                   rdp_axi_rob_poison,
     output logic                           rdp_fill_valid,
     output qidx_t                          rdp_fill_row,
     output logic                           rdp_fill_half,

@@ -30,6 +30,8 @@ package chw_pkg;
   localparam int LINE_BYTES = 64;
   localparam int LINE_OFFSET_BITS = 6;
   localparam int BURST_BYTES = 32;
+  localparam int BURST_OFFSET_BITS = 5;
+  localparam int LINE_HALVES = LINE_BYTES / BURST_BYTES;
 
   // APB4
   localparam int APB_ADDR_BITS = 16;
@@ -70,6 +72,7 @@ package chw_pkg;
   typedef logic [WIN_BITS-1:0] win_t;
   typedef logic [2:0] half_t;  // row half-slot 0..5
   typedef logic [1:0] cslot_t;  // column slot 0..2
+  typedef logic [LINE_HALVES-1:0] line_halves_t;  // one bit per 32 B burst, half 0 in bit 0
 
   typedef struct packed {
     row_t row;

@@ -120,7 +120,7 @@ module chw_channel
   logic                            rdp_axi_rob_valid            [NUM_PCS];
   qidx_t                           rdp_axi_rob_row              [NUM_PCS];
   logic       [AXI_DATA_BITS-1:0]  rdp_axi_rob_data             [NUM_PCS];
-  logic                            rdp_axi_rob_poison           [NUM_PCS];
+  line_halves_t                    rdp_axi_rob_poison           [NUM_PCS];
   logic                            txq_wdp_stage_valid          [NUM_PCS];
   win_t                            txq_wdp_stage_slot           [NUM_PCS];
   qidx_t                           txq_wdp_stage_row            [NUM_PCS];

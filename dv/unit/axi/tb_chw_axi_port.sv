@@ -110,7 +110,7 @@ module tb_chw_axi_port
   logic rdp_axi_rob_valid;
   qidx_t rdp_axi_rob_row;
   logic [511:0] rdp_axi_rob_data;
-  logic rdp_axi_rob_poison;
+  line_halves_t rdp_axi_rob_poison;
   logic recfg_axi_fill_req;
   logic axi_recfg_fill_done;
   logic recfg_axi_open;
@@ -202,9 +202,10 @@ module tb_chw_axi_port
   // settles the entry is told only by its insert answer
   bit answer_settles;
 
-  // Memories: the stand-in DRAM by DRAM line, the reference by AXI line
+  // Memories: the stand-in DRAM by DRAM line, the reference by AXI line.
+  // Poison is kept per 32 B half, the reference's by 2 x line + half.
   logic [511:0] dram_data[int];
-  bit dram_poison[int];
+  line_halves_t dram_poison[int];
   logic [511:0] ref_data[int];
   bit ref_poison[int];
   int ref_poison_gen[int];
@@ -324,12 +325,12 @@ module tb_chw_axi_port
   function automatic logic [511:0] dram_get(int line);
     if (!dram_data.exists(line)) begin
       dram_data[line]   = initial_line(line);
-      dram_poison[line] = 0;
+      dram_poison[line] = '0;
     end
     return dram_data[line];
   endfunction
 
-  function automatic bit dram_get_poison(int line);
+  function automatic line_halves_t dram_get_poison(int line);
     void'(dram_get(line));
     return dram_poison[line];
   endfunction
@@ -339,18 +340,34 @@ module tb_chw_axi_port
     return ref_data[axi_line];
   endfunction
 
-  // Poison of a line follows the newest queue entry that settled for it: a
-  // written entry clears it, an entry dropped after a failed fill sets it
-  function automatic bit ref_get_poison(int axi_line);
-    if (ref_poison.exists(axi_line)) return ref_poison[axi_line];
-    return dram_get_poison(ref_map(axi_line));
+  // Poison of a half follows the newest queue entry that settled for it: an
+  // entry that writes the half clears it, a failed fill of the half sets it
+  function automatic line_halves_t ref_get_poison(int axi_line);
+    line_halves_t poison = dram_get_poison(ref_map(axi_line));
+    for (int half = 0; half < 2; half++) begin
+      if (ref_poison.exists(2 * axi_line + half)) poison[half] = ref_poison[2*axi_line+half];
+    end
+    return poison;
   endfunction
 
-  function automatic void ref_settle_poison(int axi_line, int gen, bit value);
-    if (!ref_poison_gen.exists(axi_line) || gen > ref_poison_gen[axi_line]) begin
-      ref_poison_gen[axi_line] = gen;
-      ref_poison[axi_line] = value;
+  function automatic void ref_settle_poison(int axi_line, int gen, line_halves_t halves,
+                                            bit value);
+    for (int half = 0; half < 2; half++) begin
+      int key = 2 * axi_line + half;
+      if (!halves[half]) continue;
+      if (!ref_poison_gen.exists(key) || gen > ref_poison_gen[key]) begin
+        ref_poison_gen[key] = gen;
+        ref_poison[key] = value;
+      end
     end
+  endfunction
+
+  // A read beat answers by the halves under its byte lanes
+  function automatic bit beat_poisoned(logic [63:0] lanes, line_halves_t poison);
+    for (int half = 0; half < 2; half++) begin
+      if (poison[half] && lanes[32*half+:32] != '0) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic int rand_range(int low, int high);
@@ -495,7 +512,7 @@ module tb_chw_axi_port
           continue;
         end
         b.exp_data[n] = ref_get(line);
-        b.exp_poison[n] = ref_get_poison(line);
+        b.exp_poison[n] = beat_poisoned(b.beat_lanes[n], ref_get_poison(line));
         ins.burst = b;
         ins.beat = n;
         exp_rd_inserts.push_back(ins);
@@ -733,6 +750,23 @@ module tb_chw_axi_port
     return e_strb[row][32*half+:32] == '1;
   endfunction
 
+  // Halves that the entry's write stores, and those whose fill failed
+  function automatic line_halves_t written_halves(int row);
+    line_halves_t halves;
+    for (int half = 0; half < 2; half++) begin
+      halves[half] = !answer_settles || e_strb[row][32*half+:32] != '0;
+    end
+    return halves;
+  endfunction
+
+  function automatic line_halves_t failed_halves(int row);
+    line_halves_t halves;
+    for (int half = 0; half < 2; half++) begin
+      halves[half] = e_fill_done[row][half] && e_fill_bad[row][half];
+    end
+    return halves;
+  endfunction
+
   function automatic bit half_needs_fill(int row, int half);
     if (answer_settles) return e_strb[row][32*half+:32] != '0 && !entry_full_half(row, half);
     return !entry_full_half(row, half);
@@ -775,7 +809,8 @@ module tb_chw_axi_port
     e_settled[row] = 1;
     if (bad) count_settle_errors++;
     settle_queue.push_back('{row: row, error: bad});
-    ref_settle_poison(e_axi_line[row], e_gen[row], bad);
+    if (bad) ref_settle_poison(e_axi_line[row], e_gen[row], failed_halves(row), 1);
+    else ref_settle_poison(e_axi_line[row], e_gen[row], written_halves(row), 0);
     if (bad) begin
       e_dropped[row] = 1;
       e_open[row] = 0;
@@ -835,13 +870,13 @@ module tb_chw_axi_port
         end
       end
       for (int half = 0; half < 2; half++) begin
-        if (!answer_settles || e_strb[row][32*half+:32] != '0) begin
+        if (written_halves(row)[half]) begin
           logic [511:0] line_data = dram_get(e_line[row]);
           line_data[256*half+:256] = e_exp[row][256*half+:256];
           dram_data[e_line[row]]   = line_data;
+          dram_poison[e_line[row]][half] = 1'b0;
         end
       end
-      dram_poison[e_line[row]] = 0;
       e_busy[row] = 0;
       wdp_check_valid = 0;
     end
@@ -961,7 +996,7 @@ module tb_chw_axi_port
           txq_axi_wr_resp_settled <= e_settled[row] || entry_settled_now(row);
           if (!e_settled[row] && entry_settled_now(row)) begin
             e_settled[row] = 1;
-            ref_settle_poison(e_axi_line[row], e_gen[row], 0);
+            ref_settle_poison(e_axi_line[row], e_gen[row], written_halves(row), 0);
             e_pick_due[row] = cycle + rand_range(0, pick_delay_max);
           end
         end else begin
@@ -970,7 +1005,7 @@ module tb_chw_axi_port
             // A fully written entry settles now; earlier members hear it by a settle
             e_settled[row] = 1;
             if (e_members[row].size() > 1) settle_queue.push_back('{row: row, error: 0});
-            ref_settle_poison(e_axi_line[row], e_gen[row], 0);
+            ref_settle_poison(e_axi_line[row], e_gen[row], written_halves(row), 0);
             e_pick_due[row] = cycle + rand_range(0, pick_delay_max);
           end else if (!e_settled[row]) begin
             try_settle(row);
@@ -987,10 +1022,10 @@ module tb_chw_axi_port
           for (int half = 0; half < 2; half++) begin
             if (half_needs_fill(row, half) && !e_fill_done[row][half]) begin
               logic [511:0] old = dram_get(e_line[row]);
-              bit bad = dram_poison[e_line[row]];
+              bit bad = dram_poison[e_line[row]][half];
               if (!bad && chance(uncorrectable_rate)) begin
                 bad = 1;
-                dram_poison[e_line[row]] = 1;
+                dram_poison[e_line[row]][half] = 1'b1;
               end
               rdp_fill_valid <= 1'b1;
               rdp_fill_row <= qidx_t'(row);
@@ -1540,6 +1575,51 @@ module tb_chw_axi_port
     wait_idle(10000);
   endtask
 
+  typedef struct {
+    int offset;
+    int len;
+    int size;
+    logic [1:0] burst_type;
+  } read_shape_t;
+
+  // One uncorrectable half per line. Every beat shape reads the line, and a
+  // beat answers SLVERR with RUSER only when its byte lanes reach that half.
+  task automatic test_poison_half();
+    read_shape_t shapes[$] = '{
+        '{0, 0, 6, AXI_BURST_INCR},
+        '{0, 1, 5, AXI_BURST_INCR},
+        '{32, 0, 5, AXI_BURST_INCR},
+        '{0, 3, 4, AXI_BURST_INCR},
+        '{4, 0, 2, AXI_BURST_INCR},
+        '{36, 0, 2, AXI_BURST_INCR},
+        '{40, 0, 6, AXI_BURST_INCR},
+        '{8, 0, 6, AXI_BURST_INCR},
+        '{48, 3, 4, AXI_BURST_WRAP},
+        '{56, 3, 3, AXI_BURST_FIXED},
+        '{16, 3, 3, AXI_BURST_FIXED}
+    };
+    int clean_beats = 0;
+    int poisoned_beats = 0;
+    for (int half = 0; half < 2; half++) begin
+      longint unsigned line_addr = 32'h0000_6000 + 64 * half;
+      int dram_line = ref_map(line_addr >> 6);
+      void'(dram_get(dram_line));
+      dram_poison[dram_line] = line_halves_t'(1 << half);
+      foreach (shapes[k]) begin
+        Burst r = make_burst(0, line_addr + shapes[k].offset, shapes[k].len, shapes[k].size,
+                             shapes[k].burst_type, k, 0);
+        run_burst(r);
+        foreach (r.exp_poison[n]) begin
+          if (r.exp_poison[n]) poisoned_beats++;
+          else clean_beats++;
+        end
+      end
+    end
+    $display("poisoned beats %0d, clean beats %0d", poisoned_beats, clean_beats);
+    if (poisoned_beats == 0 || clean_beats == 0) fail("no beat of a clean half was read");
+    wait_idle(10000);
+  endtask
+
   // Two writes complete one 32 B burst between them while its fill is still
   // due, first with two IDs and then with one; the second answer settles the
   // entry for both. A settled entry then takes no write that would leave a
@@ -1727,6 +1807,7 @@ module tb_chw_axi_port
       "excl_same_cycle": test_excl_same_cycle();
       "excl_wait": test_excl_wait();
       "slverr": test_slverr();
+      "poison_half": test_poison_half();
       "decerr": test_decerr();
       "merge_settle": test_merge_settle();
       "latency": test_latency();

@@ -44,7 +44,7 @@ module tb_rdp;
     bit open;
     bit has_half[2];
     burst_dq_t data[2];
-    bit poison;
+    line_halves_t poison;
     int bursts_left;
     logic first_half;
     longint last_cycle;
@@ -68,7 +68,7 @@ module tb_rdp;
   logic rdp_axi_rob_valid;
   qidx_t rdp_axi_rob_row;
   logic [AXI_DATA_BITS-1:0] rdp_axi_rob_data;
-  logic rdp_axi_rob_poison;
+  line_halves_t rdp_axi_rob_poison;
   logic rdp_fill_valid;
   qidx_t rdp_fill_row;
   logic rdp_fill_half;
@@ -117,6 +117,7 @@ module tb_rdp;
   int sev_events;
   int turnaround_resets;
   int max_completion_count;
+  int one_half_poisoned;
   int next_rmw_index;
   int pressure_step;
   int resets;
@@ -280,7 +281,7 @@ module tb_rdp;
         row = int'(burst.tag.index);
         lines[row].has_half[burst.tag.half] = 1'b1;
         lines[row].data[burst.tag.half] = data;
-        lines[row].poison |= expected_uncorrectable(burst);
+        lines[row].poison[burst.tag.half] = expected_uncorrectable(burst);
         if (burst.last_ui / UI_PER_CYCLE > lines[row].last_cycle) begin
           lines[row].last_cycle = burst.last_ui / UI_PER_CYCLE;
         end
@@ -350,8 +351,10 @@ module tb_rdp;
       end else if (rdp_axi_rob_data !== {lines[row].data[1], lines[row].data[0]}
                    || rdp_axi_rob_poison !== lines[row].poison) begin
         errors++;
-        $error("cycle %0d: ROB row %0d data or poison (%b) wrong", cycle, row, rdp_axi_rob_poison);
+        $error("cycle %0d: ROB row %0d data or poison (%b, expected %b) wrong", cycle, row,
+               rdp_axi_rob_poison, lines[row].poison);
       end
+      if ($countones(lines[row].poison) == 1) one_half_poisoned++;
       // A line reaches the ROB when its decode ends, one cycle later when
       // another line of the same cycle went first
       if (cycle - lines[row].last_cycle < ROB_LATENCY
@@ -506,7 +509,7 @@ module tb_rdp;
           open: 1'b1,
           has_half: '{1'b0, 1'b0},
           data: '{'0, '0},
-          poison: 1'b0,
+          poison: '0,
           bursts_left: 1,
           first_half: 1'($urandom),
           last_cycle: 0
@@ -730,6 +733,7 @@ module tb_rdp;
     sev_events = 0;
     turnaround_resets = 0;
     max_completion_count = 0;
+    one_half_poisoned = 0;
     next_rmw_index = 0;
     resets = 0;
     merged_reports = 0;
@@ -787,13 +791,14 @@ module tb_rdp;
         || max_completion_count < 1
         || corrected_seen == 0 || uncorrectable_seen == 0 || dbi_events == 0 || dpar_events == 0
         || sev_events == 0 || fills == 0 || trains == 0 || resets == 0
-        || max_half_count < 40 || merged_reports == 0 || double_counts == 0) begin
+        || max_half_count < 40 || merged_reports == 0 || double_counts == 0
+        || one_half_poisoned == 0) begin
       errors++;
       $error(
-          "coverage: %0d double finishes (%0d ROB, %0d two lines), completion queue max %0d, events %0d %0d %0d %0d %0d, %0d fills, %0d training reads, %0d resets, RMW queue max %0d, %0d merged reports, %0d counts of two",
+          "coverage: %0d double finishes (%0d ROB, %0d two lines), completion queue max %0d, events %0d %0d %0d %0d %0d, %0d fills, %0d training reads, %0d resets, RMW queue max %0d, %0d merged reports, %0d counts of two, %0d lines with one poisoned half",
           double_finish_cycles, rob_pairs_in_cycle, two_lines_in_cycle, max_completion_count,
           corrected_seen, uncorrectable_seen, dbi_events, dpar_events, sev_events, fills, trains,
-          resets, max_half_count, merged_reports, double_counts);
+          resets, max_half_count, merged_reports, double_counts, one_half_poisoned);
     end
     if (errors == 0) begin
       $display(

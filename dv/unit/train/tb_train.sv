@@ -299,7 +299,7 @@ module tb_train #(
     logic rob_valid;
     qidx_t rob_row;
     logic [AXI_DATA_BITS-1:0] rob_data;
-    logic rob_poison;
+    line_halves_t rob_poison;
     logic fill_valid;
     qidx_t fill_row;
     logic fill_half;
