@@ -1,5 +1,7 @@
 // Bound checker for chw_axi_rd: ROB rows, ready ring and R engine
-module chw_axi_rd_checker #(
+module chw_axi_rd_checker
+  import chw_pkg::*;
+#(
     parameter int QUEUE_DEPTH = 64,
     localparam int ROB_INDEX_BITS = $clog2(QUEUE_DEPTH)
 ) (
@@ -34,7 +36,13 @@ module chw_axi_rd_checker #(
     input logic [ROB_INDEX_BITS-1:0] start_row,
     input logic [  ROB_INDEX_BITS:0] ring_count_q,
     input logic                      rob_read,
-    input logic                      eng_active_q
+    input logic                      eng_active_q,
+    input line_halves_t              alloc_halves,
+    input line_halves_t              rdp_axi_rob_poison,
+    input logic                      r2_valid_q,
+    input logic                      r2_decerr_q,
+    input logic [               1:0] r3_resp,
+    input logic                      r3_user
 );
 
   // A row is allocated only when free
@@ -102,6 +110,55 @@ module chw_axi_rd_checker #(
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_count_q) <= QUEUE_DEPTH);
 
+  // Poison. The checker keeps each row's halves from its allocation and the
+  // poison of each half from the read data path, and a beat must answer
+  // SLVERR with RUSER exactly when a half under its lanes is poisoned. A row
+  // read into R2 can be allocated again while its beat waits there, so the
+  // expected answer is taken at the read.
+  line_halves_t row_halves[QUEUE_DEPTH];
+  line_halves_t row_poison[QUEUE_DEPTH];
+  logic [ROB_INDEX_BITS-1:0] r2_row;
+  logic r2_poisoned;
+  logic [ROB_INDEX_BITS-1:0] beat_row;
+  logic beat_poisoned;
+
+  always_ff @(posedge clk) begin
+    if (alloc) row_halves[alloc_row] <= alloc_halves;
+    if (rdp_axi_rob_valid) row_poison[ROB_INDEX_BITS'(rdp_axi_rob_row)] <= rdp_axi_rob_poison;
+    if (rob_read) begin
+      r2_row <= take_row;
+      r2_poisoned <= |(row_poison[take_row] & row_halves[take_row]);
+    end
+  end
+
+  assign beat_row = r2_valid_q ? r2_row : write_row_q;
+  assign beat_poisoned = r2_valid_q ? r2_poisoned
+      : |(row_poison[write_row_q] & row_halves[write_row_q]);
+
+  a_beat_poison_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_load && !(r2_valid_q && r2_decerr_q) |-> r3_user == beat_poisoned)
+  else
+    $error(
+        "R beat of row %0d: RUSER %0b, its halves' poison %0b",
+        $sampled(beat_row),
+        $sampled(r3_user),
+        $sampled(beat_poisoned)
+    );
+  a_beat_poison_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_load && !(r2_valid_q && r2_decerr_q) |-> (r3_resp == AXI_RESP_SLVERR) == beat_poisoned)
+  else
+    $error(
+        "R beat of row %0d: RRESP %0d, its halves' poison %0b",
+        $sampled(beat_row),
+        $sampled(r3_resp),
+        $sampled(beat_poisoned)
+    );
+  a_decerr_beat_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r3_load && r2_valid_q && r2_decerr_q |-> !r3_user && r3_resp == AXI_RESP_DECERR);
+
 endmodule
 
 bind chw_axi_rd chw_axi_rd_checker #(
@@ -138,5 +195,11 @@ bind chw_axi_rd chw_axi_rd_checker #(
     .start_row        (start_row),
     .ring_count_q     (ring_count_q),
     .rob_read         (rob_read),
-    .eng_active_q     (eng_active_q)
+    .eng_active_q     (eng_active_q),
+    .alloc_halves     (beat_halves),
+    .rdp_axi_rob_poison(rdp_axi_rob_poison),
+    .r2_valid_q       (r2_valid_q),
+    .r2_decerr_q      (r2_decerr_q),
+    .r3_resp          (r3_next.resp),
+    .r3_user          (r3_next.user)
 );

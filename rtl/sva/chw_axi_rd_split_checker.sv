@@ -13,6 +13,9 @@ module chw_axi_rd_split_checker
     input logic       beat_insert,
     input logic       beat_ready,
     input axi_beat_t  beat,
+    input logic [AXI_ADDR_BITS-1:0] beat_addr,
+    input logic [2:0] beat_size,
+    input line_halves_t beat_halves,
     input dram_line_t beat_dram_line,
     input logic       beat_decerr,
     input logic       more
@@ -67,6 +70,26 @@ module chw_axi_rd_split_checker
   a_more_is_not_last :
   assert property (@(posedge clk) disable iff (!rst_n) more == (beat_valid && !beat.last));
 
+  // Halves under the beat's byte lanes, from its address up to the end of
+  // its aligned size
+  function automatic line_halves_t lane_halves(input logic [AXI_ADDR_BITS-1:0] addr,
+                                               input logic [2:0] size);
+    int first_byte;
+    int last_byte;
+    line_halves_t halves;
+    first_byte = int'(addr[LINE_OFFSET_BITS-1:0]);
+    last_byte = (first_byte & ~((1 << size) - 1)) + (1 << size) - 1;
+    if (last_byte >= LINE_BYTES) last_byte = LINE_BYTES - 1;
+    for (int half = 0; half < LINE_HALVES; half++) begin
+      halves[half] = (first_byte < (half + 1) * BURST_BYTES) && (last_byte >= half * BURST_BYTES);
+    end
+    return halves;
+  endfunction
+
+  a_beat_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> beat_halves == lane_halves(beat_addr, beat_size));
+
 endmodule
 
 bind chw_axi_rd_split chw_axi_rd_split_checker u_chw_axi_rd_split_checker (
@@ -80,6 +103,9 @@ bind chw_axi_rd_split chw_axi_rd_split_checker u_chw_axi_rd_split_checker (
     .beat_insert    (beat_insert),
     .beat_ready     (beat_ready),
     .beat           (beat),
+    .beat_addr      (addr_q),
+    .beat_size      (ctx_q.size),
+    .beat_halves    (beat_halves),
     .beat_dram_line (beat_dram_line),
     .beat_decerr    (beat_decerr),
     .more           (more)

@@ -32,7 +32,13 @@ module chw_rdp_checker
     input logic [1:0] route_event_push,
     input rd_events_t [1:0] route_event_push_data,
     input logic [$clog2(EVENT_DEPTH+1)-1:0] route_event_count,
-    input rd_events_t rdp_csr_events
+    input rd_events_t rdp_csr_events,
+    input logic [1:0] route_burst_valid,
+    input rd_burst_info_t [1:0] route_burst_info,
+    input logic [1:0] route_burst_uncorrectable,
+    input logic rdp_axi_rob_valid,
+    input qidx_t rdp_axi_rob_row,
+    input line_halves_t rdp_axi_rob_poison
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -221,6 +227,38 @@ module chw_rdp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ((route_allocate | {|route_hit[1], |route_hit[0]}) & ~route_is_rob) == '0);
 
+  // Each half of a line leaves for the ROB with its own burst's poison. Both
+  // halves of a row arrive before the row leaves, and the row is not used
+  // again until the ROB has read it.
+  line_halves_t half_poison_q[2**QIDX_BITS];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      if (route_is_rob[i]) begin
+        half_poison_q[route_burst_info[i].tag.index][route_burst_info[i].tag.half] <=
+            route_burst_uncorrectable[i];
+      end
+    end
+  end
+
+  // A line that completes in the cycle its last burst arrives leaves at once
+  line_halves_t rob_poison_expected;
+
+  always_comb begin
+    rob_poison_expected = half_poison_q[rdp_axi_rob_row];
+    for (int i = 0; i < 2; i++) begin
+      if (route_is_rob[i] && (route_burst_info[i].tag.index == rdp_axi_rob_row)) begin
+        rob_poison_expected[route_burst_info[i].tag.half] = route_burst_uncorrectable[i];
+      end
+    end
+  end
+
+  a_rob_poison_per_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdp_axi_rob_valid |-> rdp_axi_rob_poison == rob_poison_expected)
+  else $error("ROB row %0d leaves with poison %b, its bursts were %b", rdp_axi_rob_row,
+              rdp_axi_rob_poison, rob_poison_expected);
+
 endmodule
 
 bind chw_rdp chw_rdp_checker #(
@@ -251,5 +289,11 @@ bind chw_rdp chw_rdp_checker #(
     .route_event_push     (u_route.event_push),
     .route_event_push_data(u_route.event_push_data),
     .route_event_count    (u_route.event_count),
-    .rdp_csr_events       (rdp_csr_events)
+    .rdp_csr_events       (rdp_csr_events),
+    .route_burst_valid    (u_route.burst_valid),
+    .route_burst_info     (u_route.burst_info),
+    .route_burst_uncorrectable(u_route.burst_uncorrectable),
+    .rdp_axi_rob_valid    (rdp_axi_rob_valid),
+    .rdp_axi_rob_row      (rdp_axi_rob_row),
+    .rdp_axi_rob_poison   (rdp_axi_rob_poison)
 );
