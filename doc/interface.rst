@@ -699,7 +699,7 @@ and a write line can be inserted in the same cycle.
    * - Read of a line with one failed pin
      - corrected data, OKAY, the event is counted
    * - Read of a line with an uncorrectable burst
-     - RRESP SLVERR with RUSER 1 on that beat
+     - RRESP SLVERR with RUSER 1 on each beat that has bytes of that burst. An aligned 64 B beat has bytes of both bursts of its line, and a beat of 32 B or less only of its own
    * - Partial write whose old burst is uncorrectable
      - if the burst is not fully written by merged writes when the old data arrives, nothing is written, every write merged into that line answers SLVERR, and later reads return the old data poisoned
    * - Partial write to never-written memory without the initialization fill

@@ -952,6 +952,11 @@ S1 with S0 times alpha^p for all 34 positions in parallel. Two bursts can
 complete in one cycle, so there are two decode lanes, and completed lines pass a
 two-entry FIFO in front of the reorder buffer's single write port. Tags route
 data to the reorder buffer, to the write buffer as an RMW fill, or to training.
+A line keeps the uncorrectable flag of each of its two bursts in the reorder
+buffer, and each row notes which halves its beat's bytes come from when it is
+allocated. An R beat is poisoned (SLVERR with RUSER 1) when one of those halves
+is uncorrectable, so a 32 B read of a clean half returns OKAY even though the
+other half of its line is poisoned.
 
 The DBI mirror follows the state-reset events that the HBM3 operations chapter
 lists in its section on the internal DBIac state for reads. The first read
