@@ -524,7 +524,6 @@ class hbmc_ref_model;
     bit user;
     bit decerr;
     bit covered_bad;
-    bit other_bad;
     bit maybe_bad;
     bit [1:0] ok_resp;
     resp = b.rresp[beat];
@@ -541,24 +540,20 @@ class hbmc_ref_model;
       return;
     end
 
-    // A half is surely bad when it was uncorrectable at AR and no write
-    // touched it since; writes never make a good half bad
+    // Poison is per 32 B burst, so only the halves that the beat's bytes
+    // come from decide its response. A half is surely bad when it was
+    // uncorrectable at AR and no write touched it since; writes never make a
+    // good half bad.
     covered_bad = 0;
-    other_bad   = 0;
     maybe_bad   = 0;
     for (int h = 0; h < 2; h++) begin
       longint unsigned half;
-      bit covers;
       half_state_e state;
-      half   = (line >> 5) + h;
-      covers = (lo < (h + 1) * BURST_BYTES) && (hi >= h * BURST_BYTES);
-      state  = b.half_state[2*beat+h];
-      if (state == HALF_POISONED && !write_pending_on(b.port, half, b)) begin
-        if (covers) covered_bad = 1;
-        else other_bad = 1;
-      end else if (state != HALF_CLEAN) begin
-        maybe_bad = 1;
-      end
+      half  = (line >> 5) + h;
+      state = b.half_state[2*beat+h];
+      if (lo >= (h + 1) * BURST_BYTES || hi < h * BURST_BYTES) continue;
+      if (state == HALF_POISONED && !write_pending_on(b.port, half, b)) covered_bad = 1;
+      else if (state != HALF_CLEAN) maybe_bad = 1;
     end
     ok_resp = b.exclusive_eligible() ? AXI_RESP_EXOKAY : AXI_RESP_OKAY;
     if (expect_poison[b.port] > 0) begin
@@ -572,7 +567,7 @@ class hbmc_ref_model;
 
     if (resp == AXI_RESP_SLVERR) begin
       if (!user) fail($sformatf("%s beat %0d: SLVERR without RUSER poison", b.describe(), beat));
-      if (!covered_bad && !other_bad && !maybe_bad)
+      if (!covered_bad && !maybe_bad)
         fail($sformatf("%s beat %0d: SLVERR on correctable data", b.describe(), beat));
       return;
     end

@@ -137,6 +137,8 @@ task automatic run_named_test(string name);
     "review3_refused_ctrl": test_review3_refused_ctrl();
     "ecc_count_stream": test_ecc_count_stream();
     "map_check_back_to_back": test_map_check_back_to_back();
+    "burst_poison_nofill": test_burst_poison_nofill();
+    "burst_poison_fill": test_burst_poison_fill();
     default: run_review2_test(name);
   endcase
 endtask
