@@ -325,6 +325,7 @@ module tb_hbmc
   `include "tests/test_review3.svh"
   `include "tests/test_event_counts.svh"
   `include "tests/test_burst_poison.svh"
+  `include "tests/test_refi_least.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -139,6 +139,7 @@ task automatic run_named_test(string name);
     "map_check_back_to_back": test_map_check_back_to_back();
     "burst_poison_nofill": test_burst_poison_nofill();
     "burst_poison_fill": test_burst_poison_fill();
+    "refi_least": test_refi_least();
     default: run_review2_test(name);
   endcase
 endtask
