@@ -59,7 +59,10 @@ Reference model (``dv/tb``)
    A read must return, byte by byte, a value that some write allowed by the
    ordering rules of :doc:`interface` could have left; a read after the BRESP
    of a write must see that write or newer. It also predicts exclusive
-   outcomes, DECERR, SLVERR with RUSER, and per-ID order. Its exclusive
+   outcomes, DECERR, SLVERR with RUSER, and per-ID order. Poison is kept
+   per 32 B burst, and a read beat must be poisoned exactly when a burst
+   that its bytes come from is uncorrectable, so a beat of 32 B or less
+   answers by its own half alone. Its exclusive
    rules cover every burst shape. The tests ``top_exclusive_fixed_small``,
    ``top_exclusive_wrap_small``, ``top_exclusive_narrow_small``,
    ``top_exclusive_length_small``, ``top_exclusive_partial_small`` and
@@ -118,7 +121,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
+     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, an APB write on each of the first edges after the reset release, poison per 32 B burst with and without the fill, and traffic at the least tREFI
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
@@ -242,6 +245,37 @@ cycle are merged into one. ``top_ecc_count_saturate_small`` reads 17 rounds of
 1,024 lines on both ports, 69,632 corrected bursts, and expects ECC_CORR to
 stop at 0xFFFF. On 731b291 it read 49,355. The mixed runs add a write burst
 of as many other lines behind every read burst.
+
+``top_burst_poison_nofill_*`` run without the fill on random power-up
+content, which the test reads from the channel models so that the reference
+model knows which bursts are uncorrectable. On each of 64 lines per port in
+the small build (24 in the large) one half is written by a single 32 B beat
+with every strobe, which must answer OKAY, and read back at 32 B, 8 B, 1 B
+and as a 16 B WRAP, all OKAY with the written data. The other half at 32 B and
+the whole line at 64 B must be poisoned where that half is uncorrectable.
+``top_burst_poison_fill_small`` writes 16 lines with the fill on, flips two
+pins of one stored half of each line until the RS check calls the burst
+uncorrectable, and reads the lines with 64 B, 32 B and narrower beats in INCR,
+WRAP and FIXED bursts. Only beats whose bytes come from a failed half may be
+poisoned. On f5fc6ad both fail, with SLVERR and RUSER 1 on beats of a good
+half whose line holds an uncorrectable other half (the small nofill run at
+cycle 330, on the first read of the first line).
+
+``top_refi_least_*`` set tREFI to the least value that the specification
+allows (457 CK with the standard set) in REFab mode at URGENT 8, and send
+random 64 B reads and writes with six open per port to four rows of every
+port. A request open for more than 10,000 cycles from its submission ends the
+run as a failure. Every request must then complete, no refresh debt may pass
+8, REFRESH_ALARM must stay 0, no SID may have more than 9 payments in a
+rolling tREFI, and both PCs must serve reads and writes in the second half of
+the run. The channel models check every refresh obligation as in every other
+test. ``top_refi_least_refpb_small`` runs REFpb mode at the same tREFI, and
+``top_refi_least_465_small`` runs tREFI 465 CK with twelve open per port and a
+15-beat write on each port every 1,000 cycles. On f5fc6ad every run fails: in
+the small build a read opened at cycle 1,467 is still open at cycle 11,466
+(REFab) and the last RD of PC1 is at CK 4,472, REFpb stalls likewise, the
+465 CK run stalls at cycle 11,695, and the large build also passes 8
+postponed refreshes on every channel from CK 4,652.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
