@@ -264,18 +264,21 @@ cycle 330, on the first read of the first line).
 ``top_refi_least_*`` set tREFI to the least value that the specification
 allows (457 CK with the standard set) in REFab mode at URGENT 8, and send
 random 64 B reads and writes with six open per port to four rows of every
-port. A request open for more than 10,000 cycles from its submission ends the
-run as a failure. Every request must then complete, no refresh debt may pass
-8, REFRESH_ALARM must stay 0, no SID may have more than 9 payments in a
-rolling tREFI, and both PCs must serve reads and writes in the second half of
-the run. The channel models check every refresh obligation as in every other
-test. ``top_refi_least_refpb_small`` runs REFpb mode at the same tREFI, and
+port. Each request must end within the specification's wait at that tREFI,
+AGE_CAP + 2Q x ceil(2 x tREFI / 3) cycles from insert to pick, plus the
+port's ceil(2 x tCCDL x L / 3) for L lines, ceil(RL / 3) and 12 cycles, counted
+from its AR or AW handshake to its last beat or BRESP. A request past that
+bound or a violation reported by a channel model stops the run as a failure.
+No refresh debt may pass 8, REFRESH_ALARM must stay 0, no SID may have more
+than 9 payments in a rolling tREFI, and both PCs must serve reads and writes
+in the second half of the run. The channel models check every refresh
+obligation as in every other test. ``top_refi_least_refpb_small`` runs REFpb mode at the same tREFI, and
 ``top_refi_least_465_small`` runs tREFI 465 CK with twelve open per port and a
 15-beat write on each port every 1,000 cycles. On f5fc6ad every run fails: in
-the small build a read opened at cycle 1,467 is still open at cycle 11,466
-(REFab) and the last RD of PC1 is at CK 4,472, REFpb stalls likewise, the
-465 CK run stalls at cycle 11,695, and the large build also passes 8
-postponed refreshes on every channel from CK 4,652.
+the small build a read opened at cycle 1,467 passes its bound of 19,605
+cycles at cycle 21,073 (REFab) and the last RD of PC1 is at CK 4,472, REFpb
+stalls likewise, the 465 CK run stalls at cycle 21,622, and the large build
+passes 8 postponed refreshes on every channel at CK 4,652.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes

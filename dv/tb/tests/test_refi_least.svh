@@ -1,8 +1,17 @@
 // Traffic at the least tREFI the specification allows
 
-// Longest time a request may stay open, in cycles, from its submission to
-// the master to its last R beat or its BRESP
-localparam int REFI_LEAST_PROGRESS_LIMIT = 10_000;
+// Longest wait of a request at the least tREFI, from its AR or AW handshake
+// to its last beat or BRESP. A queued line is picked within AGE_CAP + 2Q x
+// ceil(2 x tREFI / 3) cycles of its insert, and the port adds the lines of
+// the burst at tCCDL, ceil(RL / 3) and 12 cycles.
+function automatic int refi_least_bound(axi_burst b, int refi_ck);
+  timing_t t;
+  int lines;
+  t = standard_timing();
+  lines = (b.total_bytes() + LINE_BYTES - 1) / LINE_BYTES;
+  return 64 + 2 * QUEUE_DEPTH * ((2 * refi_ck + 2) / 3) + (2 * int'(t.ccdl) * lines + 2) / 3 +
+      (int'(t.rl) + 2) / 3 + 12;
+endfunction
 
 // One 64 B read or write on a few rows of a port
 function automatic axi_burst refi_least_burst(int port, int rows);
@@ -34,9 +43,8 @@ function automatic void refi_least_last_columns();
 endfunction
 
 // +REFI in CK, +PER_BANK, +URGENT, +CYCLES of traffic, +ROWS per port,
-// +OPEN bursts in flight per port, +LONG_WRITE_EVERY cycles between 15-beat
-// writes (0 for none) and +MAX_WAIT in cycles from the AR or AW handshake to
-// the last beat or BRESP
+// +OPEN bursts in flight per port and +LONG_WRITE_EVERY cycles between
+// 15-beat writes (0 for none)
 task automatic test_refi_least();
   int refi_ck;
   int per_bank;
@@ -45,8 +53,9 @@ task automatic test_refi_least();
   int rows;
   int open_limit;
   int long_every;
-  int max_wait;
+  int bound;
   int worst_debt;
+  int violations;
   int alarms;
   int excess;
   int most_in_window;
@@ -67,7 +76,6 @@ task automatic test_refi_least();
   rows = 4;
   open_limit = 6;
   long_every = 0;
-  max_wait = REFI_LEAST_PROGRESS_LIMIT;
   void'($value$plusargs("REFI=%d", refi_ck));
   void'($value$plusargs("PER_BANK=%d", per_bank));
   void'($value$plusargs("URGENT=%d", urgent));
@@ -75,7 +83,6 @@ task automatic test_refi_least();
   void'($value$plusargs("ROWS=%d", rows));
   void'($value$plusargs("OPEN=%d", open_limit));
   void'($value$plusargs("LONG_WRITE_EVERY=%d", long_every));
-  void'($value$plusargs("MAX_WAIT=%d", max_wait));
   if (refi_ck < REFI_LATENCY_CK)
     $fatal(1, "tREFI %0d CK is below the least the specification allows (%0d CK)", refi_ck,
            REFI_LATENCY_CK);
@@ -89,15 +96,20 @@ task automatic test_refi_least();
   start_half = HALVES_PER_CYCLE * cycle;
   half_way = start_half + HALVES_PER_CYCLE * longint'(run_cycles / 2);
 
-  // Random traffic, a few bursts open per port, checked for progress every
-  // cycle
+  // Random traffic, a few bursts open per port, and then the drain, checked
+  // every cycle. A request past its bound or a refresh obligation missed ends
+  // the run at once.
   worst_debt = 0;
   long_writes = 0;
   stalled = null;
-  for (int n = 0; n < run_cycles && stalled == null; n++) begin
+  violations = 0;
+  for (int n = 0; (n < run_cycles || any_port_busy()) && stalled == null && violations == 0;
+       n++) begin
     @(posedge clk);
     foreach (masters[p]) begin
-      if (long_every > 0 && n % long_every == long_every / 2) begin
+      if (n >= run_cycles) begin
+        continue;
+      end else if (long_every > 0 && n % long_every == long_every / 2) begin
         axi_burst b;
         b = make_burst(p, 1, 8, dram_addr(p, 0, $urandom_range(rows - 1), 0), 14);
         masters[p].submit(b);
@@ -119,24 +131,30 @@ task automatic test_refi_least();
           if (channels[c].refresh_debt(pc, sid) > worst_debt)
             worst_debt = channels[c].refresh_debt(pc, sid);
 
+    // Before its handshake a burst is timed from its submission
     for (int k = open_bursts.size() - 1; k >= 0; k--) begin
-      if (open_bursts[k].done) open_bursts.delete(k);
-      else if (cycle - open_bursts[k].t_queued > REFI_LEAST_PROGRESS_LIMIT)
-        stalled = open_bursts[k];
+      longint since;
+      if (open_bursts[k].done) begin
+        open_bursts.delete(k);
+        continue;
+      end
+      since = (open_bursts[k].t_addr >= 0) ? open_bursts[k].t_addr : open_bursts[k].t_queued;
+      if (cycle - since > refi_least_bound(open_bursts[k], refi_ck)) stalled = open_bursts[k];
     end
+    foreach (channels[c]) violations += channels[c].violation_total();
   end
 
-  // A stalled request ends the run at once
-  if (stalled != null) begin
-    tb_fail($sformatf(
-            "cycle %0d: %s, submitted at cycle %0d, AR or AW at cycle %0d, open for more than %0d cycles at tREFI %0d CK",
-            cycle, stalled.describe(), stalled.t_queued, stalled.t_addr,
-            REFI_LEAST_PROGRESS_LIMIT, refi_ck));
+  if (stalled != null)
+    tb_fail($sformatf("cycle %0d: %s, submitted at cycle %0d, AR or AW at cycle %0d, open for more than %0d cycles at tREFI %0d CK",
+                      cycle, stalled.describe(), stalled.t_queued, stalled.t_addr,
+                      refi_least_bound(stalled, refi_ck), refi_ck));
+  if (violations != 0)
+    tb_fail($sformatf("cycle %0d: the channel models reported %0d violations", cycle, violations));
+  if (stalled != null || violations != 0) begin
     refi_least_last_columns();
-    allow_open_at_end("a request stalled");
+    allow_open_at_end("the run was stopped");
     return;
   end
-  wait_idle(REFI_LEAST_PROGRESS_LIMIT, "traffic at the least tREFI");
 
   // Waits of the finished requests
   worst_read = 0;
@@ -148,12 +166,13 @@ task automatic test_refi_least();
     b = sent[k];
     if (!b.done) continue;
     waited = int'(b.t_done - b.t_addr);
+    bound = refi_least_bound(b, refi_ck);
     finished++;
     if (b.is_write && waited > worst_write) worst_write = waited;
     if (!b.is_write && waited > worst_read) worst_read = waited;
-    if (waited > max_wait)
+    if (waited > bound)
       tb_fail($sformatf("%s: %0d cycles from cycle %0d to its %s, more than %0d", b.describe(),
-                        waited, b.t_addr, b.is_write ? "BRESP" : "last beat", max_wait));
+                        waited, b.t_addr, b.is_write ? "BRESP" : "last beat", bound));
   end
   if (finished != sent.size())
     tb_fail($sformatf("%0d of %0d requests never completed", sent.size() - finished, sent.size()));
@@ -161,9 +180,9 @@ task automatic test_refi_least();
   err_count(EVT_REFRESH_ALARM, alarms);
   excess = refi_window_excess(most_in_window);
   refi_least_last_columns();
-  $display("tb_hbmc: tREFI %0d CK, %s, URGENT %0d: %0d requests, %0d 15-beat writes, worst wait %0d cycles (read) and %0d (write), bound %0d",
+  $display("tb_hbmc: tREFI %0d CK, %s, URGENT %0d: %0d requests, %0d 15-beat writes, worst wait %0d cycles (read) and %0d (write), bound %0d for one line",
            refi_ck, per_bank ? "REFpb" : "REFab", urgent, finished, long_writes, worst_read,
-           worst_write, max_wait);
+           worst_write, refi_least_bound(make_burst(0, 0, 0, 0, 0), refi_ck));
   $display("tb_hbmc: largest debt %0d, REFRESH_ALARM %0d, at most %0d payments within one tREFI",
            worst_debt, alarms, most_in_window);
   for (int pc = 0; pc < 2; pc++) begin
