@@ -103,7 +103,7 @@ Test levels
      - every rule broken once on purpose, expecting exactly that violation; legal sequences expecting none; the testbench's RS encoder and syndrome check against reedsolo
    * - ``axi.list``
      - ``chw_axi_port``
-     - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, initialization fill, reset in traffic, random traffic
+     - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, beats poisoned only by their own halves, initialization fill, reset in traffic, random traffic
    * - ``txq.list``
      - ``chw_txq``
      - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reset
