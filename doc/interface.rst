@@ -707,7 +707,7 @@ inserted in the same cycle.
    * - Read of a line with one failed pin
      - corrected data, OKAY, the event is counted
    * - Read of a line with an uncorrectable burst
-     - RRESP SLVERR with RUSER 1 on that beat
+     - RRESP SLVERR with RUSER 1 on each beat that has bytes of that burst. An aligned 64 B beat has bytes of both bursts of its line, and a beat of 32 B or less only of its own
    * - Read burst that fails the DPAR check
      - only logged (class 3), and the response follows the ECC outcome
    * - Partial write whose old burst is uncorrectable
