@@ -1245,9 +1245,9 @@ An alignment starts on TRAIN_CTRL.WDQS_REQ of its channel, or once after
 initialization when WDQS_AT_INIT is set. A request while the channel's
 WDQS_BUSY is set is dropped. WDQS_BUSY rises in the cycle after the request and
 stays set until the cycle of the report. Before it asks for MR8 the alignment
-waits until the channel is initialized, its power state is active and no
-deskew window of either PC is open. A request in power-down or self-refresh
-therefore waits for the exit.
+waits until the channel is initialized, its power state is active with no
+power entry in progress and no deskew window of either PC is open. A request in
+power-down or self-refresh therefore waits for the exit.
 
 The alignment then asks ``chw_recfg`` to set WDQS2CK, which is MR8 OP3 (HBM3
 operations chapter, WDQS-to-CK alignment training). ``chw_recfg`` treats the
@@ -1311,7 +1311,8 @@ these holds:
 
 * the PC's last window was released at least DESKEW_GAP cycles ago (release to
   the next hold),
-* the power state is active, the channel mode is normal and no reconfiguration
+* the power state is active and no power entry is in progress
+  (``pwr_train_entry`` low), the channel mode is normal and no reconfiguration
   (initialization, update or ARFM change) is running (``recfg_train_block``
   low),
 * refresh has no urgent work on the PC, which means no urgent candidate and no
@@ -1319,6 +1320,20 @@ these holds:
 * the window's ACT could issue now, so bank 0 is not at RAAMMT and the tRFC of
   an all-bank REF or RFM of the PC has passed,
 * no alignment of the channel is pending or running.
+
+The power condition keeps a window out of an entry that is about to be
+granted. PWR_STATUS still reads ACTIVE while ``chw_pwr`` closes the banks and
+offers PDE or SRE, and the unit sees training work a cycle late, so an entry
+can be granted in the cycle after a window would have opened. ``chw_pwr``
+therefore raises ``pwr_train_entry`` from a register while an entry is in
+progress, from the cycle in which its queue hold rises through the grant
+cycle, or until the hold falls on a cancel. The waiting step keeps
+``train_pwr_pending`` high, which cancels the entry unless it is granted in
+that cycle or the next. A window that waited for a granted entry opens after
+the exit. Training wakes power-down but not self-refresh, so after SRE the
+step waits until SR_EXIT or host traffic ends the stay. A window is thus never
+open while the channel is in power-down or self-refresh, and no PDE or SRE is
+granted while a window is open.
 
 The ACT condition matters with a short DESKEW_LENGTH. Without RFM, bank 0 at
 RAAMMT waits for the next REF, and in a quiet PC a REFab is often granted just
@@ -1598,7 +1613,10 @@ Any wake before the grant cancels the entry. The candidates are withdrawn and
 the hold is released. Because the unit sees its inputs one cycle late, a wake in
 the cycle before the grant or in the grant cycle itself does not stop the
 entry. The unit then keeps that wake and leaves again as soon as the minimum
-stay allows, so the request is served after a legal exit.
+stay allows, so the request is served after a legal exit. Training must not
+start anything that an entry would interrupt, so the unit raises
+``pwr_train_entry`` while an entry is in progress and training starts no
+window or alignment then, as described under deskew windows.
 
 Wakes and exit
 ~~~~~~~~~~~~~~
@@ -1653,7 +1671,7 @@ half-slot 4 of its cycle. For example, with tXS = 382 CK the hold is released
    * - ACTIVE, hold low
      - everything the channel mode allows
    * - ACTIVE, entry in progress
-     - PREab of the unit, refresh, reconfiguration and training commands, but no new queue picks
+     - PREab of the unit, refresh and reconfiguration commands, but no new queue picks
    * - POWER_DOWN
      - PDX only
    * - SELF_REFRESH

@@ -46,6 +46,7 @@ module chw_pwr
     output logic pwr_refresh_power_down,
     output logic pwr_refresh_raa_clear,
     output pwr_state_e pwr_train_state,
+    output logic pwr_train_entry,
     output pwr_status_t pwr_csr_status
 );
 
@@ -134,6 +135,7 @@ module chw_pwr
   logic [RAA_BITS-1:0] raa_limit_q;
   logic raa_clear_q;
   logic hold_q;
+  logic entry_q;
   logic power_down_q;
   logic pd_entry_q;
   logic sr_entry_q;
@@ -340,6 +342,7 @@ module chw_pwr
       settle_q <= '0;
       guard_q <= '0;
       hold_q <= 1'b0;
+      entry_q <= 1'b0;
       power_down_q <= 1'b0;
       pd_entry_q <= 1'b0;
       sr_entry_q <= 1'b0;
@@ -349,6 +352,7 @@ module chw_pwr
       exit_cand_q <= cand_next.valid && (cand_next.req.cmd inside {ROW_PDX, ROW_SRX});
       preab_q <= preab_next;
       hold_q <= (state_next != STEP_ACTIVE);
+      entry_q <= (state_next inside {STEP_CLOSE, STEP_ENTER});
       if (pde_grant) power_down_q <= 1'b1;
       else if (state_next == STEP_ACTIVE) power_down_q <= 1'b0;
       pd_entry_q <= pde_grant;
@@ -387,6 +391,9 @@ module chw_pwr
   assign pwr_refresh_power_down = power_down_q;
   assign pwr_refresh_raa_clear = raa_clear_q;
   assign pwr_train_state = state_report;
+  // Training must start nothing while an entry runs, because its pending
+  // work reaches us a cycle late and cannot stop a grant in that cycle
+  assign pwr_train_entry = entry_q;
   assign pwr_csr_status = '{state: state_report, pd_entry: pd_entry_q, sr_entry: sr_entry_q};
 
 endmodule

@@ -17,6 +17,7 @@ module chw_pwr_checker
     input logic                         pwr_refresh_self_refresh,
     input logic                         pwr_refresh_power_down,
     input logic                         pwr_refresh_raa_clear,
+    input logic                         pwr_train_entry,
     input pwr_status_t                  pwr_csr_status
 );
 
@@ -127,6 +128,19 @@ module chw_pwr_checker
   ))
   else $error("PDE or SRE granted without the queues held");
 
+  // Training starts nothing under the entry flag. Its work reaches the unit a
+  // cycle late, so the flag must be up in the cycle before every entry grant
+  // and in the grant cycle itself.
+  a_entry_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_grant |-> pwr_train_entry && $past(pwr_train_entry))
+  else $error("PDE or SRE granted without the entry flag a cycle ahead");
+
+  a_entry_flag_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_train_entry |-> pwr_txq_hold && pwr_csr_status.state == PSTATE_ACTIVE)
+  else $error("entry flag outside an entry");
+
   // Minimum stays
   a_min_stay :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,5 +233,6 @@ bind chw_pwr chw_pwr_checker u_chw_pwr_checker (
     .pwr_refresh_self_refresh(pwr_refresh_self_refresh),
     .pwr_refresh_power_down  (pwr_refresh_power_down),
     .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
+    .pwr_train_entry         (pwr_train_entry),
     .pwr_csr_status          (pwr_csr_status)
 );

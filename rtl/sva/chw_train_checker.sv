@@ -11,6 +11,7 @@ module chw_train_checker
     input map_cfg_t            cfg_map                [2],
     input chan_mode_e          cfg_mode,
     input pwr_state_e          pwr_train_state,
+    input logic                pwr_train_entry,
     input logic                recfg_train_block,
     input logic                refresh_train_urgent   [2],
     input logic                refresh_train_act_block[2],
@@ -100,13 +101,15 @@ module chw_train_checker
       delay_previous       <= csr_delay[pc];
     end
 
-    // Window start and stay
+    // Window start and stay. No window starts while a power entry is in
+    // progress, so the entry is cancelled before its grant and the window
+    // stays in the active state to its end.
     a_window_start :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         window_open[pc]
     ) |-> $past(
-        pwr_train_state == PSTATE_ACTIVE && cfg_mode == MODE_NORMAL && !recfg_train_block &&
-        !align_busy
+        pwr_train_state == PSTATE_ACTIVE && !pwr_train_entry && cfg_mode == MODE_NORMAL &&
+        !recfg_train_block && !align_busy
     ) && !urgent_previous)
     else $error("PC%0d window opened while not allowed", pc);
 
@@ -261,6 +264,7 @@ bind chw_train chw_train_checker u_chw_train_checker (
     .cfg_map                (cfg_map),
     .cfg_mode               (cfg_mode),
     .pwr_train_state        (pwr_train_state),
+    .pwr_train_entry        (pwr_train_entry),
     .recfg_train_block      (recfg_train_block),
     .refresh_train_urgent   (refresh_train_urgent),
     .refresh_train_act_block(refresh_train_act_block),

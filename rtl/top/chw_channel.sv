@@ -175,6 +175,7 @@ module chw_channel
   logic                            pwr_refresh_power_down;
   logic                            pwr_refresh_raa_clear;
   pwr_state_e                      pwr_train_state;
+  logic                            pwr_train_entry;
 
   for (genvar pc = 0; pc < NUM_PCS; pc++) begin : g_pc
     // A training window holds the PC's queue, row commands included, so the
@@ -444,6 +445,7 @@ module chw_channel
       .pwr_refresh_power_down  (pwr_refresh_power_down),
       .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .pwr_train_state         (pwr_train_state),
+      .pwr_train_entry         (pwr_train_entry),
       .pwr_csr_status          (pwr_csr_status)
   );
 
@@ -471,6 +473,7 @@ module chw_channel
       .refresh_train_urgent (refresh_train_urgent),
       .refresh_train_act_block(refresh_train_act_block),
       .pwr_train_state      (pwr_train_state),
+      .pwr_train_entry      (pwr_train_entry),
       .train_pwr_pending    (train_pwr_pending),
       .train_pack_row_cand  (train_pack_row_cand),
       .pack_train_row_grant (pack_train_row_grant),

@@ -46,6 +46,7 @@ module chw_train
 
     // Power
     input  pwr_state_e pwr_train_state,
+    input  logic       pwr_train_entry,
     output logic       train_pwr_pending,
 
     // Command path
@@ -94,6 +95,7 @@ module chw_train
   train_result_t align_result[2];
   logic align_allowed;
   logic pwr_active;
+  logic pwr_ready;
 
   // Per-PC deskew
   logic [1:0] window_open;
@@ -115,7 +117,10 @@ module chw_train
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pwr_active = (pwr_train_state == PSTATE_ACTIVE);
-  assign align_allowed = init_seen_q && pwr_active && (window_open == '0);
+  // An entry in progress still reads ACTIVE, but may be granted before our
+  // pending work stops it
+  assign pwr_ready = pwr_active && !pwr_train_entry;
+  assign align_allowed = init_seen_q && pwr_ready && (window_open == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,7 +187,7 @@ module chw_train
     // tRFC of an all-bank refresh). Either can outlast DESKEW_LENGTH, and an
     // owed refresh comes back between windows, so the step would abort again
     // and again until the sweep is abandoned.
-    assign start_allowed = pwr_active && (cfg_mode == MODE_NORMAL) && !recfg_train_block &&
+    assign start_allowed = pwr_ready && (cfg_mode == MODE_NORMAL) && !recfg_train_block &&
         !refresh_train_urgent[pc] && !refresh_train_act_block[pc] && !pack_train_rfc_busy[pc] &&
         !align_busy;
 

@@ -43,6 +43,7 @@ module tb_pwr;
   logic pwr_refresh_power_down;
   logic pwr_refresh_raa_clear;
   pwr_state_e pwr_train_state;
+  logic pwr_train_entry;
   pwr_status_t pwr_csr_status;
 
   chw_pwr u_dut (
@@ -73,6 +74,7 @@ module tb_pwr;
       .pwr_refresh_power_down  (pwr_refresh_power_down),
       .pwr_refresh_raa_clear   (pwr_refresh_raa_clear),
       .pwr_train_state         (pwr_train_state),
+      .pwr_train_entry         (pwr_train_entry),
       .pwr_csr_status          (pwr_csr_status)
   );
 

@@ -51,6 +51,7 @@ module tb_train #(
   logic wdqs_req;
   logic [1:0] deskew_req;
   pwr_state_e pwr_state;
+  logic pwr_entry;
 
   // Reconfiguration lane
   logic recfg_init_done;
@@ -393,6 +394,7 @@ module tb_train #(
       .refresh_train_urgent   (refresh_train_urgent),
       .refresh_train_act_block(refresh_train_act_block),
       .pwr_train_state        (pwr_state),
+      .pwr_train_entry        (pwr_entry),
       .train_pwr_pending      (train_pwr_pending),
       .train_pack_row_cand    (train_pack_row_cand),
       .pack_train_row_grant   (pack_train_row_grant),
@@ -580,18 +582,29 @@ module tb_train #(
     end
   end
 
-  // Power unit stand-in: leaves the active state only with no training work
-  // pending, and power-down ends when training work comes
+  // Power unit stand-in. Like chw_pwr it sees training work a cycle late, so
+  // work that rises during an entry stops it only from the second cycle on,
+  // and power-down ends when training work comes.
   bit power_states;
+  logic training_seen;
 
   always @(posedge clk) begin
+    training_seen <= train_pwr_pending;
     if (!rst_n || !power_states) begin
       pwr_state <= PSTATE_ACTIVE;
+      pwr_entry <= 1'b0;
     end else begin
       unique case (pwr_state)
         PSTATE_ACTIVE: begin
-          if (!train_pwr_pending && !train_recfg_active[0] && $urandom_range(0, 99) == 0) begin
-            pwr_state <= ($urandom_range(0, 2) == 0) ? PSTATE_SELF_REFRESH : PSTATE_POWER_DOWN;
+          if (pwr_entry) begin
+            if ($urandom_range(0, 3) == 0) begin
+              pwr_state <= ($urandom_range(0, 2) == 0) ? PSTATE_SELF_REFRESH : PSTATE_POWER_DOWN;
+              pwr_entry <= 1'b0;
+            end else if (training_seen || train_recfg_active[0]) begin
+              pwr_entry <= 1'b0;
+            end
+          end else if (!training_seen && !train_recfg_active[0] && $urandom_range(0, 99) == 0) begin
+            pwr_entry <= 1'b1;
           end
         end
         PSTATE_POWER_DOWN: begin
@@ -1765,8 +1778,6 @@ module tb_train #(
       check_deskew(pc, start[pc], 0);
     end
   endtask
-
-  // ---------------------------------------------------------------------------
 
   initial begin
     errors = 0;
