@@ -291,13 +291,13 @@ Training has two parts, WDQS-to-CK alignment per channel and per-group deskew pe
      - [11:0]
      - RW
      - 0x100
-     - longest deskew window in cycles
+     - longest deskew window in cycles. A write takes effect from the next window, and a window under way keeps the value it started with
    * - 0x098
      - DESKEW_GAP
      - [15:0]
      - RW
      - 0x400
-     - shortest gap between two deskew windows of one port in cycles
+     - shortest gap between two deskew windows of one port in cycles. A write takes effect from the next gap, and a gap under way keeps the value of the window before it
    * - 0x09C
      - TRAIN_CTRL
      - WDQS_REQ [3:0]

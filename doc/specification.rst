@@ -1389,6 +1389,17 @@ abandon the sweep. At RL 16 and WL 8 the reserve is 100 CK and a whole window
 with an idle queue takes about 40 cycles, so DESKEW_LENGTH should be at least
 about 60 cycles there. The reset value of 256 leaves ample room.
 
+DESKEW_LENGTH and DESKEW_GAP may be written while a sweep runs, and a write
+takes effect from the next window or gap. A window keeps the DESKEW_LENGTH it
+started with, which is the value two cycles before its hold rises. The gap
+after a window is set by the DESKEW_GAP of the window's last hold cycle. For
+example, if DESKEW_LENGTH goes from 256 to 10 while a window is open, that
+window still ends with its two reads, and the windows after it abort at once
+because the reserve alone is more than 30 CK, so the sweep is abandoned after
+four of them. If DESKEW_GAP is lowered during a gap, that gap still lasts the
+old value, and if it is raised during a window, the gap after that window
+already lasts the new one.
+
 Pattern A is the same in every DQ byte. In UI u, bits 0 to 3 of each byte are
 high when u % 3 is not 0 and bits 4 to 7 when u % 3 is 2, so the bytes run 00,
 0F, FF, 00, 0F, FF, 00, 0F. ECC pin e carries (u + 32 + e) & 1. Pattern B is

@@ -121,7 +121,7 @@ Test levels
      - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
-     - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates and with power entries that training work reaches a cycle late, reset
+     - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, DESKEW_LENGTH and DESKEW_GAP written during a sweep, zero steps, requests at initialization, interlocks with updates and with power entries that training work reaches a cycle late, reset
    * - ``pwr_unit.list``
      - ``chw_pwr``
      - entry timing, a wake in the grant cycle, cancelled entries, minimum stays, the tRAASRF boundary, reset in every state, random runs
@@ -560,7 +560,7 @@ of unused signals and widths in the checkers of ``chw_axi_rd_split``,
      - read latency, every captured burst tagged, assembly lookup, queue overflow, DBI state reset after SRX, event counts pushed equal to the lanes' reports and every count pushed passed on once
    * - ``chw_train_checker``
      - ``chw_train``
-     - MR8 handshake, WDQS runs in whole cycles, deskew window start (never under a power entry) and stay in the active state, length and gap, candidates held until granted, one report per run
+     - MR8 handshake, WDQS runs in whole cycles, deskew window start (never under a power entry) and stay in the active state, length and gap against the values that govern them, candidates held until granted, one report per run
    * - ``chw_pwr_checker``
      - ``chw_pwr``
      - entry from the active state with banks closed and the training entry flag up since the cycle before, exits from the matching state, minimum stay, holds and status

@@ -202,31 +202,43 @@ module chw_train_checker
         train_pack_col_cand[pc].valid && !pack_train_col_grant[pc] |=> !train_pack_col_cand[pc].valid
         || train_pack_col_cand[pc] == col_cand_previous);
 
-    // Window length and gap
+    // Window length and gap. A window is held to the DESKEW_LENGTH of two
+    // cycles before its hold rises, and the gap after it to the DESKEW_GAP of
+    // its last hold cycle.
     int hold_cycles;
     int gap_cycles;
     bit released;
+    logic [$bits(cfg_train.length)-1:0] length_previous;
+    logic [$bits(cfg_train.length)-1:0] window_length;
+    logic [$bits(cfg_train.gap)-1:0] window_gap;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_cycles <= 0;
         gap_cycles <= 0;
         released <= 1'b0;
+        length_previous <= '0;
+        window_length <= '0;
+        window_gap <= '0;
       end else begin
         hold_cycles <= train_txq_hold[pc] ? hold_cycles + 1 : 0;
         gap_cycles  <= train_txq_hold[pc] ? 0 : gap_cycles + 1;
         if (hold_previous && !train_txq_hold[pc]) released <= 1'b1;
+        length_previous <= cfg_train.length;
+        if (!train_txq_hold[pc]) window_length <= length_previous;
+        if (train_txq_hold[pc]) window_gap <= cfg_train.gap;
       end
     end
 
     a_window_length :
     assert property (@(posedge clk) disable iff (!rst_n)
-        train_txq_hold[pc] |-> hold_cycles < int'(cfg_train.length))
-    else $error("PC%0d window longer than %0d cycles", pc, cfg_train.length);
+        train_txq_hold[pc] |-> hold_cycles < int'(window_length))
+    else $error("PC%0d window longer than %0d cycles", pc, window_length);
 
     a_window_gap :
-    assert property (@(posedge clk) disable iff (!rst_n) !hold_previous && train_txq_hold[pc] && released |-> gap_cycles >= int'(cfg_train.gap))
-    else $error("PC%0d windows %0d cycles apart", pc, gap_cycles);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !hold_previous && train_txq_hold[pc] && released |-> gap_cycles >= int'(window_gap))
+    else $error("PC%0d window opened within the gap after the one before", pc);
 
     // PHY codes: the registers outside alignment and windows
     a_phy_codes_registers :

@@ -58,13 +58,15 @@ module chw_train_window
   typedef logic [ELAPSED_BITS-1:0] ck_t;
 
   // Close-out budget and length in CK, in two registered stages from the
-  // settings
+  // settings. The length is kept from the start of a window to its release,
+  // so a DESKEW_LENGTH write governs the next window only.
   ck_t read_close_q;
   ck_t write_close_q;
   ck_t ras_close_q;
   ck_t reserve_d;
   ck_t reserve_q;
   ck_t length_ck_q;
+  logic length_enable;
 
   always_comb begin
     reserve_d = read_close_q;
@@ -86,7 +88,7 @@ module chw_train_window
           + ck_t'(WRITE_RETURN_CK);
       ras_close_q <= ((ck_t'(cfg_timing.ras_h) + ck_t'(1)) >> 1) + ck_t'(WRITE_RETURN_CK);
       reserve_q <= reserve_d;
-      length_ck_q <= ck_t'(length) + (ck_t'(length) << 1);
+      if (length_enable) length_ck_q <= ck_t'(length) + (ck_t'(length) << 1);
     end
   end
 
@@ -95,7 +97,7 @@ module chw_train_window
   window_state_e state_next;
   logic [SETTLE_BITS-1:0] settle_q;
   ck_t elapsed_q;
-  logic [15:0] gap_count_q;
+  logic [15:0] gap_left_q;
   logic released_q;
   logic hold_q;
   logic apply_q;
@@ -140,8 +142,9 @@ module chw_train_window
 
   assign abort_now = deadline_q && !aborted_q && !last_granted &&
       ((state_q == WIN_HOLD) || ((state_q == WIN_OPEN) && (col_step_q != 3'(COL_STEPS))));
-  assign gap_done = gap_count_q >= gap;
+  assign gap_done = (gap_left_q == '0);
   assign start = (state_q == WIN_IDLE) && !released_q && step_req && gap_done && start_allowed;
+  assign length_enable = (state_q == WIN_IDLE) && !start;
 
   // Next state
   always_comb begin
@@ -261,7 +264,7 @@ module chw_train_window
       state_q <= WIN_IDLE;
       settle_q <= '0;
       elapsed_q <= '0;
-      gap_count_q <= '1;
+      gap_left_q <= '0;
       released_q <= 1'b0;
       hold_q <= 1'b0;
       apply_q <= 1'b0;
@@ -319,13 +322,13 @@ module chw_train_window
         apply_q <= 1'b1;
       end
 
-      // Release
+      // Release. The gap after a window is the DESKEW_GAP of its last cycle.
       if (state_q != WIN_IDLE && state_next == WIN_IDLE) begin
         hold_q <= 1'b0;
         apply_q <= 1'b0;
-        gap_count_q <= '0;
-      end else if (gap_count_q != '1) begin
-        gap_count_q <= gap_count_q + 1'b1;
+        gap_left_q <= gap;
+      end else if (gap_left_q != '0) begin
+        gap_left_q <= gap_left_q - 1'b1;
       end
     end
   end

@@ -1513,8 +1513,12 @@ module tb_train #(
     base = (int'(mr_shadow[0][2]) + 24) / 3 + (int'(mr_shadow[0][1]) + 12) / 3 +
         (int'(mr_shadow[0][2]) + 84) / 3;
     for (int round = 0; round < 3; round++) begin
+      // The first gap of a round follows the last window of the round before,
+      // so the DESKEW_GAP of that round governs it
+      int gap_floor = int'(cfg_train.gap);
       cfg_train.length = 12'($urandom_range(base + 10, base + 40));
       cfg_train.gap = 16'($urandom_range(1, 200));
+      if (int'(cfg_train.gap) < gap_floor) gap_floor = int'(cfg_train.gap);
       for (int pc = 0; pc < NUM_PCS; pc++) begin
         for (int group = 0; group < DESKEW_GROUPS; group++) begin
           int write_low = $urandom_range(0, 80);
@@ -1528,7 +1532,7 @@ module tb_train #(
       wait_idle(2_000_000);
       for (int pc = 0; pc < NUM_PCS; pc++) check_deskew(pc, start[pc], 0);
       report_windows();
-      check(gap_min >= int'(cfg_train.gap) || cfg_train.gap == 0, "windows closer than the gap");
+      check(gap_min >= gap_floor, "windows closer than the gap");
       gap_min = 1 << 30;
     end
 
@@ -1779,6 +1783,70 @@ module tb_train #(
     end
   endtask
 
+  // DESKEW_LENGTH and DESKEW_GAP written during a sweep: a window keeps the
+  // length it started with, and a gap the DESKEW_GAP of the window before it
+  task automatic scenario_settings();
+    phy_delay_t start;
+    int first_window;
+    int first_abort;
+    initialize();
+    cfg_train.deskew_low = 8'd0;
+    cfg_train.deskew_high = 8'd16;
+    cfg_train.deskew_step = 8'd8;
+    cfg_train.gap = 16'd16;
+
+    // Length cut to 10 after the fourth window's second RD, and then at the
+    // first cycle of a sweep's first window. Both windows end with their
+    // reads, and the next four abort and abandon the sweep.
+    for (int round = 0; round < 2; round++) begin
+      int cut_window = (round == 0) ? 4 : 1;
+      cfg_train.length = 12'h100;
+      start = csr_delay[0];
+      reports[0].delete();
+      first_window = windows[0];
+      first_abort = aborted[0];
+      request_deskew(2'b01);
+      while (windows[0] - first_window < cut_window && cycle < WATCHDOG_CYCLES) step();
+      if (round == 0) begin
+        while (window_reads[0] < 2 && cycle < WATCHDOG_CYCLES) step();
+      end
+      check(train_txq_hold[0], "window closed before the length write");
+      cfg_train.length = 12'd10;
+      while (train_txq_hold[0] && cycle < WATCHDOG_CYCLES) step();
+      run(2);
+      check(completed[0] == cut_window && aborted[0] == first_abort, $sformatf(
+            "window %0d ended without its reads after the length write", cut_window));
+      wait_idle(100_000);
+      check(abandoned_after[0] == cut_window, $sformatf(
+            "sweep abandoned after %0d windows, expected %0d", abandoned_after[0], cut_window));
+      check_deskew(0, start, 0);
+    end
+
+    // Gap lowered from 300 to 20 during a gap, then raised to 150 during the
+    // next window
+    cfg_train.length = 12'h100;
+    cfg_train.gap = 16'd300;
+    start = csr_delay[0];
+    reports[0].delete();
+    first_window = windows[0];
+    request_deskew(2'b01);
+    while (windows[0] == first_window && cycle < WATCHDOG_CYCLES) step();
+    while (train_txq_hold[0] && cycle < WATCHDOG_CYCLES) step();
+    run(5);
+    cfg_train.gap = 16'd20;
+    while (!train_txq_hold[0] && cycle < WATCHDOG_CYCLES) step();
+    check(gap_count[0] >= 300, $sformatf("gap of %0d cycles after DESKEW_GAP 300", gap_count[0]));
+    cfg_train.gap = 16'd150;
+    while (train_txq_hold[0] && cycle < WATCHDOG_CYCLES) step();
+    while (!train_txq_hold[0] && cycle < WATCHDOG_CYCLES) step();
+    check(gap_count[0] >= 150 && gap_count[0] < 300, $sformatf(
+          "gap of %0d cycles after DESKEW_GAP 150", gap_count[0]));
+    wait_idle(100_000);
+    check_deskew(0, start, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1822,6 +1890,7 @@ module tb_train #(
       "requests": scenario_requests();
       "reset": scenario_reset();
       "interlocks": scenario_interlocks();
+      "settings": scenario_settings();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
     run(50);
