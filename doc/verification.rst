@@ -560,7 +560,7 @@ of unused signals and widths in the checkers of ``chw_axi_rd_split``,
      - read latency, every captured burst tagged, assembly lookup, queue overflow, DBI state reset after SRX, event counts pushed equal to the lanes' reports and every count pushed passed on once
    * - ``chw_train_checker``
      - ``chw_train``
-     - MR8 handshake, WDQS runs in whole cycles, deskew window start (never under a power entry) and stay in the active state, length and gap against the values that govern them, candidates held until granted, one report per run
+     - MR8 handshake, alignment and deskew window start (never under a power entry), WDQS runs in whole cycles, windows only in the active state, window length and gap against the values that govern them, candidates held until granted, one report per run
    * - ``chw_pwr_checker``
      - ``chw_pwr``
      - entry from the active state with banks closed and the training entry flag up since the cycle before, exits from the matching state, minimum stay, holds and status

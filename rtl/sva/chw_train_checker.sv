@@ -59,6 +59,16 @@ module chw_train_checker
   a_mr8_request_in_alignment :
   assert property (@(posedge clk) disable iff (!rst_n) train_recfg_mr8_req |-> align_running);
 
+  // An alignment asks for MR8 only in the active state with no power entry
+  // in progress
+  a_alignment_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      align_running
+  ) |-> $past(
+      pwr_train_state == PSTATE_ACTIVE && !pwr_train_entry && window_open == '0
+  ))
+  else $error("alignment started while not allowed");
+
   // Alignment and windows exclude each other
   a_alignment_without_window :
   assert property (@(posedge clk) disable iff (!rst_n) align_running |-> window_open == '0)
