@@ -137,6 +137,10 @@ task automatic run_named_test(string name);
     "review3_refused_ctrl": test_review3_refused_ctrl();
     "ecc_count_stream": test_ecc_count_stream();
     "map_check_back_to_back": test_map_check_back_to_back();
+    "checker_starve": test_checker_starve();
+    "checker_timing": test_checker_timing();
+    "checker_power": test_checker_power();
+    "checker_window": test_checker_window();
     default: run_review2_test(name);
   endcase
 endtask
