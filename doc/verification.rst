@@ -136,7 +136,7 @@ Test levels
      - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, a conflicting read under urgent REFpb against a bound computed from the registers, resets in each
    * - ``review.list``
      - ``chw_hbmc``
-     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW), MR1 and MR2 out of range at INIT_REQ and UPDATE, initialization at the edge latencies, shadow writes while an update runs, a second update request while the first waits for a running refresh, and CTRL after a refused INIT_REQ
+     - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW), MR1 and MR2 out of range at INIT_REQ and UPDATE, initialization at the edge latencies, shadow writes while an update runs, a second update request while the first waits for a running refresh, and CTRL after a refused INIT_REQ, and runs that the queue and training checkers once stopped (``checker_*``)
 
 Every test runs on a fixed seed, with assertions on, and ends on its own
 cycle watchdog. The runner counts a test as passed only when the simulator
@@ -283,6 +283,36 @@ ends included, with random sizes that keep each burst inside its 4 KB page and
 with backpressure on every channel. Every page is then read back as one burst
 of 256 beats of 16 bytes, and the reference model checks every beat. A copy
 whose model wrapped the beat count at 64 failed with 2,810 errors.
+
+The ``checker_*`` tests of ``review.list`` drive runs in which every command
+and response was right but a checker stopped the run. In
+``checker_starve_refpb_*`` every port streams single-line reads to the open
+row of one bank under urgent REFpb (URGENT 1) at tREFI 1,500 CK, and every 300
+cycles a 4-line read starts on another row of that bank. Each conflicting
+read, from AR to its last beat, must finish within the age cap, a queue of
+older row hits, the bound B on the oldest aged request with the tREFI
+charges in its wait, the burst's other lines and the idle read latency. The
+test computes B from the specification's formula for the timing set and
+fails where the specification states no bound. ``checker_timing_*`` commit
+a timing set drawn from each seed, with long tCCDS and tCCDL, RL 63 with
+tRCD 48 and tRTW 57, a tRFCab up to 1,000 CK or a tRC well above tRAS plus
+tRP, and a random refresh mode, URGENT and AGE_CAP. Random bursts over eight
+rows of every bank follow, and after them single reads, which must finish
+within the same bound. ``checker_power_*`` write DESKEW_REQ of port 1 zero
+to eight cycles after PWR_IDLE.PD 6 or SR_ENTER, each delay from a new reset.
+No window of the sweep, from its ACT to its closing PREpb, may meet a power
+stay from PDE or SRE to the end of tXP or tXS after the exit, each window
+must keep to DESKEW_LENGTH, the sweep must load the codes of our own sweep,
+and after SR_ENTER exactly one SRE must follow, before or after the sweep.
+``checker_window_length_small`` writes DESKEW_LENGTH from 256 to 10 after
+the second RD of the fourth window of a sweep over LOW 0, HIGH 16 and STEP 8
+on open eyes. That window must end normally, and every later one aborts
+before its first command, so the sweep is abandoned after four aborts with
+TRAIN_FAIL GROUPS 0x3F and KIND 3 and loads nothing.
+``checker_window_gap_small`` sends the channel into self-refresh after the
+second window and raises DESKEW_GAP from 64 to 1,500 during the gap. The
+third window must open within 200 cycles of tXS after the SRX, because the
+gap under way keeps 64, and the windows after it must be 1,500 cycles apart.
 
 Release soak
 ~~~~~~~~~~~~
