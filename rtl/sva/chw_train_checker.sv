@@ -11,6 +11,7 @@ module chw_train_checker
     input map_cfg_t            cfg_map                [2],
     input chan_mode_e          cfg_mode,
     input pwr_state_e          pwr_train_state,
+    input logic                pwr_train_entry,
     input logic                recfg_train_block,
     input logic                refresh_train_urgent   [2],
     input logic                refresh_train_act_block[2],
@@ -58,6 +59,16 @@ module chw_train_checker
   a_mr8_request_in_alignment :
   assert property (@(posedge clk) disable iff (!rst_n) train_recfg_mr8_req |-> align_running);
 
+  // An alignment asks for MR8 only in the active state with no power entry
+  // in progress
+  a_alignment_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      align_running
+  ) |-> $past(
+      pwr_train_state == PSTATE_ACTIVE && !pwr_train_entry && window_open == '0
+  ))
+  else $error("alignment started while not allowed");
+
   // Alignment and windows exclude each other
   a_alignment_without_window :
   assert property (@(posedge clk) disable iff (!rst_n) align_running |-> window_open == '0)
@@ -100,13 +111,15 @@ module chw_train_checker
       delay_previous       <= csr_delay[pc];
     end
 
-    // Window start and stay
+    // Window start and stay. No window starts while a power entry is in
+    // progress, so the entry is cancelled before its grant and the window
+    // stays in the active state to its end.
     a_window_start :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         window_open[pc]
     ) |-> $past(
-        pwr_train_state == PSTATE_ACTIVE && cfg_mode == MODE_NORMAL && !recfg_train_block &&
-        !align_busy
+        pwr_train_state == PSTATE_ACTIVE && !pwr_train_entry && cfg_mode == MODE_NORMAL &&
+        !recfg_train_block && !align_busy
     ) && !urgent_previous)
     else $error("PC%0d window opened while not allowed", pc);
 
@@ -199,31 +212,43 @@ module chw_train_checker
         train_pack_col_cand[pc].valid && !pack_train_col_grant[pc] |=> !train_pack_col_cand[pc].valid
         || train_pack_col_cand[pc] == col_cand_previous);
 
-    // Window length and gap
+    // Window length and gap. A window is held to the DESKEW_LENGTH of two
+    // cycles before its hold rises, and the gap after it to the DESKEW_GAP of
+    // its last hold cycle.
     int hold_cycles;
     int gap_cycles;
     bit released;
+    logic [$bits(cfg_train.length)-1:0] length_previous;
+    logic [$bits(cfg_train.length)-1:0] window_length;
+    logic [$bits(cfg_train.gap)-1:0] window_gap;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_cycles <= 0;
         gap_cycles <= 0;
         released <= 1'b0;
+        length_previous <= '0;
+        window_length <= '0;
+        window_gap <= '0;
       end else begin
         hold_cycles <= train_txq_hold[pc] ? hold_cycles + 1 : 0;
         gap_cycles  <= train_txq_hold[pc] ? 0 : gap_cycles + 1;
         if (hold_previous && !train_txq_hold[pc]) released <= 1'b1;
+        length_previous <= cfg_train.length;
+        if (!train_txq_hold[pc]) window_length <= length_previous;
+        if (train_txq_hold[pc]) window_gap <= cfg_train.gap;
       end
     end
 
     a_window_length :
     assert property (@(posedge clk) disable iff (!rst_n)
-        train_txq_hold[pc] |-> hold_cycles < int'(cfg_train.length))
-    else $error("PC%0d window longer than %0d cycles", pc, cfg_train.length);
+        train_txq_hold[pc] |-> hold_cycles < int'(window_length))
+    else $error("PC%0d window longer than %0d cycles", pc, window_length);
 
     a_window_gap :
-    assert property (@(posedge clk) disable iff (!rst_n) !hold_previous && train_txq_hold[pc] && released |-> gap_cycles >= int'(cfg_train.gap))
-    else $error("PC%0d windows %0d cycles apart", pc, gap_cycles);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !hold_previous && train_txq_hold[pc] && released |-> gap_cycles >= int'(window_gap))
+    else $error("PC%0d window opened within the gap after the one before", pc);
 
     // PHY codes: the registers outside alignment and windows
     a_phy_codes_registers :
@@ -261,6 +286,7 @@ bind chw_train chw_train_checker u_chw_train_checker (
     .cfg_map                (cfg_map),
     .cfg_mode               (cfg_mode),
     .pwr_train_state        (pwr_train_state),
+    .pwr_train_entry        (pwr_train_entry),
     .recfg_train_block      (recfg_train_block),
     .refresh_train_urgent   (refresh_train_urgent),
     .refresh_train_act_block(refresh_train_act_block),
