@@ -140,6 +140,10 @@ task automatic run_named_test(string name);
     "burst_poison_nofill": test_burst_poison_nofill();
     "burst_poison_fill": test_burst_poison_fill();
     "refi_least": test_refi_least();
+    "checker_starve": test_checker_starve();
+    "checker_timing": test_checker_timing();
+    "checker_power": test_checker_power();
+    "checker_window": test_checker_window();
     default: run_review2_test(name);
   endcase
 endtask
