@@ -2290,6 +2290,15 @@ clock tree with a higher buffer limit. Note that the fast library has one
 timing group of the XOR and XNOR cells that the slow library lacks, and the
 timer passes over it at BC.
 
+The timer adds only the load-dependent part of a driving cell's delay, so
+the flip-flop that drives the slot packer's candidate inputs in the
+constraints leaves out its clock-to-Q of about 69 ps at WC. At hold that
+errs on the safe side. In the large build's layout of ``chw_slot_pack`` on
+revision 5b869c3 (``make pnr-large-chw_slot_pack``), a timing report from
+those ports on the routed layout gives 78.6 ps of WC setup slack on the
+register-fed candidates and 72.9 ps on the glue inputs, so about 10 ps and
+4 ps would be left with the clock-to-Q counted.
+
 ``make pnr-large-UNIT`` lays out a unit at the large build's parameters
 wherever they differ from the small build's, in ``build/pnr/UNIT_large``,
 and ``make pnr-large`` runs all eight such units. ``chw_train`` takes
