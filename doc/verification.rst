@@ -2605,16 +2605,16 @@ with two of each, and four threads for its equivalence check.
      - 6:58
      - ``pnr-chw_wdp``
    * - ``chw_rdp`` (``SID_BITS=0``)
-     - c85accb
-     - 36,731, 45,050
-     - 204.8
-     - 61.5
-     - 723.3
-     - 17.3
-     - 193 to 220, 112 to 129
+     - 5a64176
+     - 36,643, 45,508
+     - 191.5
+     - 56.9
+     - 715.8
+     - 13.2
+     - 184 to 209, 102 to 119
      - 0, 0
      - pass
-     - 12:19
+     - 1:45
      - ``pnr-chw_rdp``
    * - ``chw_slot_pack`` (``SID_BITS=0``)
      - 5b869c3
@@ -2653,16 +2653,16 @@ with two of each, and four threads for its equivalence check.
      - 17:19
      - ``pnr-chw_txq``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 05ebae8
-     - 59,979, 85,037
-     - 147.0
-     - 53.1
-     - 285.4
-     - 12.9
-     - 194 to 267, 118 to 160
+     - 5a64176
+     - 60,426, 85,550
+     - 126.7
+     - 58.0
+     - 265.7
+     - 13.2
+     - 173 to 245, 97 to 143
      - 0, 0
      - pass
-     - 7:24
+     - 3:12
      - ``pnr-chw_axi_port``
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
      - 05ebae8
@@ -2701,28 +2701,28 @@ with two of each, and four threads for its equivalence check.
      - 2:27
      - ``pnr-large-chw_refresh``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - 05ebae8
-     - 89,098, 128,658
-     - 56.7
-     - 50.0
-     - 273.8
-     - 11.8
-     - 240 to 321, 139 to 192
+     - 5a64176
+     - 90,246, 127,275
+     - 67.6
+     - 54.6
+     - 271.9
+     - 14.3
+     - 210 to 289, 120 to 172
      - 0, 0
      - pass
-     - 12:49
+     - 4:50
      - ``pnr-large-chw_axi_port``
    * - ``chw_rdp`` (``SID_BITS=2``)
-     - c85accb
-     - 39,911, 50,668
-     - 178.0
-     - 54.9
-     - 707.6
-     - 14.8
-     - 202 to 225, 108 to 126
+     - 5a64176
+     - 39,780, 49,573
+     - 221.7
+     - 61.3
+     - 732.3
+     - 16.3
+     - 178 to 204, 101 to 118
      - 0, 0
      - pass
-     - 13:06
+     - 1:53
      - ``pnr-large-chw_rdp``
    * - ``chw_train`` (``SID_BITS=2``)
      - 05ebae8
