@@ -2581,16 +2581,16 @@ with two of each, and four threads for its equivalence check.
      - 5:34
      - ``pnr-chw_csr``
    * - ``chw_pwr``
-     - 05ebae8
-     - 771, 1,190
-     - 598.1
-     - 58.3
-     - 917.6
-     - 19.5
-     - 84 to 92, 44 to 48
+     - cac63db
+     - 776, 1,194
+     - 509.4
+     - 55.0
+     - 876.5
+     - 19.8
+     - 76 to 84, 40 to 44
      - 0, 0
      - pass
-     - 0:33
+     - 0:10
      - ``pnr-chw_pwr``
    * - ``chw_wdp``
      - 05ebae8
@@ -2629,16 +2629,16 @@ with two of each, and four threads for its equivalence check.
      - 4:16
      - ``pnr-chw_slot_pack``
    * - ``chw_train`` (``SID_BITS=0``)
-     - 05ebae8
-     - 10,255, 14,410
-     - 72.3
-     - 46.6
-     - 250.7
-     - 10.6
-     - 140 to 155, 76 to 86
+     - cac63db
+     - 10,286, 14,709
+     - 271.1
+     - 47.3
+     - 348.5
+     - 10.9
+     - 141 to 157, 75 to 86
      - 0, 0
      - pass, x free
-     - 2:20
+     - 0:35
      - ``pnr-chw_train``
    * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
      - 05ebae8
@@ -2725,16 +2725,16 @@ with two of each, and four threads for its equivalence check.
      - 1:53
      - ``pnr-large-chw_rdp``
    * - ``chw_train`` (``SID_BITS=2``)
-     - 05ebae8
-     - 10,255, 14,410
-     - 72.3
-     - 46.6
-     - 250.7
-     - 10.6
-     - 140 to 155, 76 to 86
+     - cac63db
+     - 10,286, 14,709
+     - 271.1
+     - 47.3
+     - 348.5
+     - 10.9
+     - 141 to 157, 75 to 86
      - 0, 0
      - pass, x free
-     - 1:35
+     - 0:28
      - ``pnr-large-chw_train``
    * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
      - c85accb
@@ -2777,7 +2777,7 @@ Every run meets every layout check, and every routed netlist but one was
 proved equal to its RTL. The smallest setup margin at WC is on the busy
 flags of ``chw_slot_pack`` at both builds' parameters (50.6 ps at the small
 build's, see the example above, and 44.8 ps at the large build's). The
-smallest hold margin at BC is 10.6 ps, in ``chw_train``, whose two layouts
+smallest hold margin at BC is 10.9 ps, in ``chw_train``, whose two layouts
 gave the same routed netlist.
 
 ``chw_txq`` at the large build's parameters now meets as well, where its
