@@ -345,7 +345,7 @@ class axi_master;
     b.ruser.push_back(vif.r.user);
     beats_read++;
     last_progress = now;
-    model.read_beat(b, beat);
+    model.read_beat(b, beat, now);
     if (vif.r.last != (beat == int'(b.len)))
       fail($sformatf("%s: RLAST %0d on beat %0d", b.describe(), vif.r.last, beat));
     if (beat == int'(b.len)) begin

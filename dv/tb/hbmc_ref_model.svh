@@ -16,6 +16,15 @@ class hbmc_ref_model;
     bit ambiguous;
   } reservation_t;
 
+  // A read beat's place in the write order of its line, as write keys: it
+  // holds every write beat up to lo and none from next on
+  typedef struct {
+    longint rank;
+    longint lo;
+    longint next;
+    string what;
+  } line_view_t;
+
   int num_ports;
   int errors;
   int checked_bytes;
@@ -30,7 +39,14 @@ class hbmc_ref_model;
   // without the fill, writes cut by a reset) are not compared.
   byte unsigned mem[MAX_PORTS][longint unsigned];
   longint mem_order[MAX_PORTS][longint unsigned];
+  int mem_beat[MAX_PORTS][longint unsigned];
   longint snapshot_order[axi_burst][$];
+  longint snapshot_key[axi_burst][$];
+  // Reads of a port take effect in insertion order (AR order, then beat
+  // order), so the compared beats of each line must fit one rising sequence
+  // of points. Views of beats older than every open read fold into a floor.
+  line_view_t line_views[MAX_PORTS][longint unsigned][$];
+  line_view_t line_floor[MAX_PORTS][longint unsigned];
   bit known_default[MAX_PORTS];
   // Uncorrectable 32 B bursts, with the bytes written over them since
   bit [BURST_BYTES-1:0] poison[MAX_PORTS][longint unsigned];
@@ -73,6 +89,8 @@ class hbmc_ref_model;
   function void set_filled(int port);
     mem[port].delete();
     mem_order[port].delete();
+    mem_beat[port].delete();
+    forget_views(port);
     poison[port].delete();
     stale_writes[port].delete();
     known_default[port] = 1;
@@ -81,6 +99,8 @@ class hbmc_ref_model;
   function void forget(int port);
     mem[port].delete();
     mem_order[port].delete();
+    mem_beat[port].delete();
+    forget_views(port);
     poison[port].delete();
     stale_writes[port].delete();
     known_default[port] = 0;
@@ -90,6 +110,16 @@ class hbmc_ref_model;
   function void set_byte(int port, longint unsigned addr, byte unsigned value);
     mem[port][addr] = value;
     if (mem_order[port].exists(addr)) mem_order[port].delete(addr);
+    if (mem_beat[port].exists(addr)) mem_beat[port].delete(addr);
+    if (line_views[port].exists(addr >> LINE_OFFSET_BITS))
+      line_views[port].delete(addr >> LINE_OFFSET_BITS);
+    if (line_floor[port].exists(addr >> LINE_OFFSET_BITS))
+      line_floor[port].delete(addr >> LINE_OFFSET_BITS);
+  endfunction
+
+  function void forget_views(int port);
+    line_views[port].delete();
+    line_floor[port].delete();
   endfunction
 
   function void set_uncorrectable(int port, longint unsigned addr, bit value);
@@ -109,6 +139,22 @@ class hbmc_ref_model;
   // Order key of the write a byte holds, -1 for fill or backdoor data
   function longint byte_order(int port, longint unsigned addr);
     return mem_order[port].exists(addr) ? mem_order[port][addr] : -1;
+  endfunction
+
+  // Order key of one write beat. Each beat is a line request of its own, so
+  // the beats of one burst follow each other in the write order.
+  function longint beat_key(longint order, int beat);
+    return order * 256 + beat;
+  endfunction
+
+  function longint byte_key(int port, longint unsigned addr);
+    if (!mem_order[port].exists(addr)) return beat_key(-1, 0);
+    return beat_key(mem_order[port][addr], mem_beat[port].exists(addr) ? mem_beat[port][addr] : 0);
+  endfunction
+
+  function string key_text(longint key);
+    if (key < 0) return "the data from before any write";
+    return $sformatf("beat %0d of the write started at %0d", key % 256, key / 256);
   endfunction
 
   function bit byte_known(int port, longint unsigned addr, output byte unsigned value);
@@ -300,6 +346,7 @@ class hbmc_ref_model;
         if (byte_order(b.port, a) <= order) begin
           mem[b.port][a] = b.wdata[i][8*k+:8];
           mem_order[b.port][a] = order;
+          mem_beat[b.port][a] = i;
         end
         // A partial write over an uncorrectable burst is answered OKAY only
         // when merged writes complete it, which makes a fresh codeword
@@ -425,6 +472,7 @@ class hbmc_ref_model;
     b.snapshot_known.delete();
     b.half_state.delete();
     snapshot_order[b] = {};
+    snapshot_key[b] = {};
     for (int i = 0; i <= int'(b.len); i++) begin
       b.beat_lanes(i, lo, hi);
       line = longint'(b.beat_line_addr(i));
@@ -435,6 +483,7 @@ class hbmc_ref_model;
         b.snapshot.push_back(value);
         b.snapshot_known.push_back(known);
         snapshot_order[b].push_back(byte_order(b.port, line + k));
+        snapshot_key[b].push_back(byte_key(b.port, line + k));
       end
     end
     for (int k = 0; k < pending_writes[b.port].size(); k++)
@@ -501,24 +550,19 @@ class hbmc_ref_model;
     return found;
   endfunction
 
-  // Each beat of a FIXED burst is a line write of its own, so a read ordered
-  // between two of them sees the earlier beat. Any beat that wrote the byte
-  // with this value will do.
-  function bit write_beat_wrote(axi_burst w, longint unsigned addr, byte unsigned value);
-    byte unsigned beat_value;
-    for (int i = 0; i <= int'(w.len); i++)
-      if (beat_byte(w, i, addr, beat_value) && beat_value == value) return 1;
-    return 0;
-  endfunction
-
   function bit write_pending_on(int port, longint unsigned half, axi_burst b);
     foreach (b.overlapping[k]) if (write_touches_half(b.overlapping[k], half)) return 1;
     return 0;
   endfunction
 
-  function void read_beat(axi_burst b, int beat);
+  function void read_beat(axi_burst b, int beat, longint now);
     int lo;
     int hi;
+    longint place_lo;
+    longint place_next;
+    int lo_byte;
+    int next_byte;
+    bit sure[$];
     longint unsigned line;
     bit [1:0] resp;
     bit user;
@@ -586,18 +630,39 @@ class hbmc_ref_model;
 
     // Data, byte by byte over the beat's lanes. A write in flight that is
     // older in AW order than the one the byte held at AR is already overtaken,
-    // and a newer one may show any of its beats.
+    // and a newer one may show any of its beats. Each byte narrows the place
+    // of the beat in the line's write order: at or after the oldest version
+    // its value can be, and before the first sure write beat over it after
+    // the newest one.
+    place_lo = beat_key(-1, 0);
+    place_next = beat_key(now + 1, 0);
+    lo_byte = -1;
+    next_byte = -1;
+    sure.delete();
+    foreach (b.overlapping[w]) sure.push_back(write_sure(b.overlapping[w]));
     for (int k = lo; k <= hi; k++) begin
       byte unsigned got;
       bit ok;
       int index;
+      longint byte_lo;
+      longint byte_hi;
+      longint byte_next;
       got = b.rdata[beat][8*k+:8];
       index = beat * LINE_BYTES + k;
       ok = !b.snapshot_known[index] || b.snapshot[index] == got;
+      byte_lo = snapshot_key[b][index];
+      byte_hi = byte_lo;
       foreach (b.overlapping[w]) begin
-        if (ok) break;
-        if (write_order(b.overlapping[w]) <= snapshot_order[b][index]) continue;
-        if (write_beat_wrote(b.overlapping[w], line + k, got)) ok = 1;
+        axi_burst o;
+        byte unsigned value;
+        o = b.overlapping[w];
+        if (write_order(o) <= snapshot_order[b][index]) continue;
+        for (int i = 0; i <= int'(o.len); i++) begin
+          if (!beat_byte(o, i, line + k, value) || value != got) continue;
+          if (!ok || beat_key(write_order(o), i) < byte_lo) byte_lo = beat_key(write_order(o), i);
+          if (!ok || beat_key(write_order(o), i) > byte_hi) byte_hi = beat_key(write_order(o), i);
+          ok = 1;
+        end
       end
       checked_bytes++;
       if (!ok) begin
@@ -611,7 +676,115 @@ class hbmc_ref_model;
              ));
         return;
       end
+      byte_next = place_next;
+      foreach (b.overlapping[w]) begin
+        axi_burst o;
+        byte unsigned value;
+        o = b.overlapping[w];
+        if (!sure[w] || write_order(o) <= snapshot_order[b][index]) continue;
+        for (int i = 0; i <= int'(o.len); i++)
+          if (beat_byte(o, i, line + k, value) && beat_key(write_order(o), i) > byte_hi &&
+              beat_key(write_order(o), i) < byte_next)
+            byte_next = beat_key(write_order(o), i);
+      end
+      if (byte_lo > place_lo) begin
+        place_lo = byte_lo;
+        lo_byte = k;
+      end
+      if (byte_next < place_next) begin
+        place_next = byte_next;
+        next_byte = k;
+      end
     end
+
+    // One line request reads the whole line at one place in its write order
+    if (place_lo >= place_next) begin
+      fail($sformatf(
+           "%s beat %0d (AR at %0d, compared at %0d): byte %h holds %s, but byte %h lacks %s",
+           b.describe(),
+           beat,
+           b.t_addr,
+           now,
+           line + lo_byte,
+           key_text(place_lo),
+           line + next_byte,
+           key_text(place_next)
+           ));
+      return;
+    end
+    check_line_order(b, beat, line, place_lo, place_next, now);
+  endfunction
+
+  // A write beat that surely lands once inserted: not exclusive, not cut by a
+  // reset, and answered OKAY or sure to be
+  function bit write_sure(axi_burst w);
+    if (w.lock || w.dropped || burst_decode_error(w)) return 0;
+    if (w.done) return w.bresp == AXI_RESP_OKAY;
+    return write_outcome(w) == EXPECT_OKAY;
+  endfunction
+
+  // A read beat inserted after another one of its port must not hold an
+  // older version of the line than that one returned, and one inserted
+  // before it must not hold a newer one
+  function void check_line_order(axi_burst b, int beat, longint unsigned line, longint lo,
+                                 longint next, longint now);
+    longint unsigned line_addr;
+    line_view_t view;
+    line_view_t views[$];
+    line_view_t kept[$];
+    line_view_t floor;
+    bit has_floor;
+    longint oldest_open;
+    axi_burst reads[$];
+    line_addr = line >> LINE_OFFSET_BITS;
+    view.rank = beat_key(b.t_addr, beat);
+    view.lo = lo;
+    view.next = next;
+    view.what = $sformatf("%s beat %0d (AR at %0d, compared at %0d)", b.describe(), beat,
+                          b.t_addr, now);
+    if (line_views[b.port].exists(line_addr)) views = line_views[b.port][line_addr];
+    has_floor = line_floor[b.port].exists(line_addr);
+    if (has_floor) floor = line_floor[b.port][line_addr];
+
+    if (has_floor && floor.lo >= next) line_order_fail(view, floor, line);
+    else begin
+      foreach (views[k]) begin
+        if (views[k].rank < view.rank && views[k].lo >= next) begin
+          line_order_fail(view, views[k], line);
+          break;
+        end
+        if (views[k].rank > view.rank && lo >= views[k].next) begin
+          line_order_fail(views[k], view, line);
+          break;
+        end
+      end
+    end
+    views.push_back(view);
+
+    // Every later compare comes from a read of later rank than these
+    oldest_open = beat_key(now + 1, 0);
+    reads = open_reads[b.port];
+    foreach (reads[k])
+      if (beat_key(reads[k].t_addr, 0) < oldest_open) oldest_open = beat_key(reads[k].t_addr, 0);
+    foreach (views[k]) begin
+      if (views[k].rank >= oldest_open) kept.push_back(views[k]);
+      else if (!has_floor || views[k].lo > floor.lo) begin
+        floor = views[k];
+        has_floor = 1;
+      end
+    end
+    line_views[b.port][line_addr] = kept;
+    if (has_floor) line_floor[b.port][line_addr] = floor;
+  endfunction
+
+  function void line_order_fail(line_view_t later, line_view_t earlier, longint unsigned line);
+    fail($sformatf(
+         "line %h out of insertion order: %s lacks %s, which the earlier %s holds",
+         line,
+         later.what,
+         key_text(later.next),
+         earlier.what
+         ));
   endfunction
 
   function void read_done(axi_burst b);
@@ -629,6 +802,7 @@ class hbmc_ref_model;
     b.snapshot_known.delete();
     b.half_state.delete();
     if (snapshot_order.exists(b)) snapshot_order.delete(b);
+    if (snapshot_key.exists(b)) snapshot_key.delete(b);
   endfunction
 
   // A reset drops whatever was in flight, so those writes may or may not
@@ -639,9 +813,12 @@ class hbmc_ref_model;
     for (int k = 0; k < pending_writes[port].size(); k++)
     stale_writes[port].push_back(pending_writes[port][k]);
     pending_writes[port].delete();
-    for (int k = 0; k < open_reads[port].size(); k++)
-    if (snapshot_order.exists(open_reads[port][k])) snapshot_order.delete(open_reads[port][k]);
+    for (int k = 0; k < open_reads[port].size(); k++) begin
+      if (snapshot_order.exists(open_reads[port][k])) snapshot_order.delete(open_reads[port][k]);
+      if (snapshot_key.exists(open_reads[port][k])) snapshot_key.delete(open_reads[port][k]);
+    end
     open_reads[port].delete();
+    forget_views(port);
     for (int id = 0; id < (1 << AXI_ID_BITS); id++) resv[port][id].valid = 0;
   endfunction
 
