@@ -324,6 +324,7 @@ module tb_hbmc
   `include "tests/test_latency_rule.svh"
   `include "tests/test_review3.svh"
   `include "tests/test_event_counts.svh"
+  `include "tests/test_line_order.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -137,6 +137,11 @@ task automatic run_named_test(string name);
     "review3_refused_ctrl": test_review3_refused_ctrl();
     "ecc_count_stream": test_ecc_count_stream();
     "map_check_back_to_back": test_map_check_back_to_back();
+    "line_order_same_id": test_line_order_same_id();
+    "line_order_ids": test_line_order_ids();
+    "line_order_fixed_read": test_line_order_fixed_read();
+    "line_order_split": test_line_order_split();
+    "line_order_random": test_line_order_random();
     default: run_review2_test(name);
   endcase
 endtask
