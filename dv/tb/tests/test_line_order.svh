@@ -1,101 +1,106 @@
 // Reads of one line against each other and against racing writes
 
-// Each trial takes a row of its own so that its reads open it with an ACT
+// A read's column offer can wait untaken while the issue window is full, with
+// a second read of its line queued behind it. Each trial first sends four
+// reads that fill the window and wait tRCDRD (48 CK): either reads of other
+// lines of row R in bank 7, or, once row R of banks 3, 7, 11 and 15 is open,
+// reads that miss in four other banks. The reads of the line (bank 7, column
+// pair 12 of row R) and a write of it follow 0 to 20 cycles later. With
+// WR_HIGH at 1 every write starts a batch, so the write can be picked while
+// the reads wait.
 function automatic int line_order_row(int trial);
-  return 9164 + trial;
+  return 9164 + 2 * trial;
 endfunction
-
-// Row hits to another row of the bank keep the line's requests queued
-// together until the hits run out
-task automatic line_order_block(int port, int bank, int row);
-  for (int n = 0; n < 16; n++) void'(read_line(port, dram_addr(port, bank, row, n), 9));
-endtask
 
 task automatic line_order_setup();
   reset_dut();
   init_zeroed(-1);
 endtask
 
-// ---------------------------------------------------------------------------
-// Two reads of one ID over a line, a narrow write racing them
+task automatic line_order_window_setup();
+  timing_t t;
+  line_order_setup();
+  t = standard_timing();
+  t.rcdrd = 48;
+  update_channel(0, t, 8'h00);
+  apb.write(REG_SCHED1, 32'h0000_0001);
+endtask
 
-// Reads and writes of a port over other rows of the same banks, so that the
-// line's requests meet a busy queue and bank
-task automatic line_order_background(int port, int count, int row);
-  for (int n = 0; n < count; n++) begin
-    bit [AXI_ADDR_BITS-1:0] addr;
-    addr = dram_addr(port, $urandom_range(15), row + $urandom_range(1), $urandom_range(14));
-    masters[port].submit(make_burst(port, $urandom_range(3) == 0, AXI_ID_BITS'($urandom_range(15)),
-                                    addr, $urandom_range(3)));
+task automatic line_order_fill(int port, int row, bit same_bank);
+  if (same_bank) begin
+    for (int pair = 0; pair < 4; pair++)
+      void'(read_line(port, dram_addr(port, 7, row, pair), 9 + pair));
+  end else begin
+    for (int bank = 3; bank < 16; bank += 4)
+      void'(read_line(port, dram_addr(port, bank, row, 0), 9));
+    wait_idle(10_000, "opening the rows");
+    for (int bank = 0; bank < 3; bank++)
+      void'(read_line(port, dram_addr(port, bank, row + 1, 0), 10 + bank));
+    void'(read_line(port, dram_addr(port, 5, row + 1, 0), 13));
   end
 endtask
 
+// ---------------------------------------------------------------------------
+// Two reads of one ID over a line, a narrow write racing them
+
 // On port 1: A is an INCR of six 64 B beats and B a WRAP of eight from the
-// same address, so that beat 1 of both is the line at bank 7, column pair 12.
-// The write is an INCR of three 32 B beats from byte 0x1d of the line before,
-// so its last beat writes the first half of the line. Each trial draws the
-// gap from A to B (0 to 12 cycles), from A to the write's AW (8 to 40), the
-// lag of its W (0 to 8), RREADY and other traffic.
+// same address, so that beat 1 of both is the line. The write is an INCR of
+// three 32 B beats from byte 0x1d of the line before, so its last beat
+// writes the first half of the line. B follows A by 0 to 8 cycles and the
+// write follows B by 0 to 8.
 task automatic test_line_order_same_id();
-  int trials;
-  trials = 48;
-  void'($value$plusargs("TRIALS=%d", trials));
-  line_order_setup();
-  for (int trial = 0; trial < trials; trial++) begin
-    bit [AXI_ADDR_BITS-1:0] line;
-    axi_burst first;
-    axi_burst second;
-    axi_burst write;
-    int gap;
-    int lag;
-    gap = $urandom_range(12);
-    lag = gap + $urandom_range(40 - gap, 8 > gap ? 8 - gap : 0);
-    line = dram_addr(1, 7, line_order_row(trial), 12);
-    first = make_burst(1, 0, 1, line - LINE_BYTES, 5);
-    second = make_burst(1, 0, 1, line - LINE_BYTES, 7, 6, AXI_BURST_WRAP);
-    write = make_burst(1, 1, 0, line - LINE_BYTES + 'h1d, 2, 5);
-    masters[1].r_ready_pct = $urandom_range(1) ? 100 : 20 + $urandom_range(60);
-    masters[1].w_lag_max = $urandom_range(8);
-    if ($urandom_range(1)) line_order_background(0, 8 + $urandom_range(16), 2 * trial);
-    if ($urandom_range(1)) line_order_background(1, 4 + $urandom_range(12), 2 * trial + 1000);
-    if ($urandom_range(1)) line_order_block(1, 7, line_order_row(trial) + 4000);
-    masters[1].submit(first);
-    repeat (gap) @(posedge clk);
-    masters[1].submit(second);
-    repeat (lag - gap) @(posedge clk);
-    masters[1].submit(write);
-    wait_idle(10_000, "same-ID reads and a narrow write");
+  int trial;
+  line_order_window_setup();
+  trial = 0;
+  for (int fill = 0; fill < 12; fill++) begin
+    int lead;
+    lead = 4 * (fill % 6);
+    for (int gap = 0; gap <= 8; gap += 4) begin
+      for (int lag = 0; lag <= 8; lag += 4) begin
+        bit [AXI_ADDR_BITS-1:0] line;
+        line = dram_addr(1, 7, line_order_row(trial), 12);
+        line_order_fill(1, line_order_row(trial), fill < 6);
+        repeat (lead) @(posedge clk);
+        masters[1].submit(make_burst(1, 0, 1, line - LINE_BYTES, 5));
+        repeat (gap) @(posedge clk);
+        masters[1].submit(make_burst(1, 0, 1, line - LINE_BYTES, 7, 6, AXI_BURST_WRAP));
+        repeat (lag) @(posedge clk);
+        masters[1].submit(make_burst(1, 1, 0, line - LINE_BYTES + 'h1d, 2, 5));
+        wait_idle(10_000, "same-ID reads and a narrow write");
+        trial++;
+      end
+    end
   end
 endtask
 
 // ---------------------------------------------------------------------------
 // Reads of two IDs over a line, a FIXED write racing them
 
-// An INCR read of ID 4 whose beat 1 is the line, a FIXED write of six 64 B
-// beats to the line, then an INCR read of ID 2 from the line. The write
-// follows the first read by 8 to 36 cycles and the second read follows the
-// write by 0 to 12.
+// On port 1: an INCR read of ID 4 of six 64 B beats whose beat 1 is the line,
+// 0 to 8 cycles later an INCR read of ID 2 of four beats from the same
+// address, and 0 to 8 cycles after that a FIXED write of six 64 B beats to
+// the line.
 task automatic test_line_order_ids();
   int trial;
-  line_order_setup();
+  line_order_window_setup();
   trial = 0;
-  for (int lag = 8; lag <= 36; lag += 4) begin
-    for (int gap = 0; gap <= 12; gap += 4) begin
-      bit [AXI_ADDR_BITS-1:0] line;
-      axi_burst first;
-      axi_burst second;
-      axi_burst write;
-      line = dram_addr(1, 7, line_order_row(trial), 12);
-      first = make_burst(1, 0, 4, line - LINE_BYTES, 5);
-      write = make_burst(1, 1, 0, line, 5, 6, AXI_BURST_FIXED);
-      second = make_burst(1, 0, 2, line, 3);
-      masters[1].submit(first);
-      repeat (lag) @(posedge clk);
-      masters[1].submit(write);
-      repeat (gap) @(posedge clk);
-      masters[1].submit(second);
-      wait_idle(5_000, "reads of two IDs and a FIXED write");
-      trial++;
+  for (int fill = 0; fill < 12; fill++) begin
+    int lead;
+    lead = 4 * (fill % 6);
+    for (int gap = 0; gap <= 8; gap += 4) begin
+      for (int lag = 0; lag <= 8; lag += 4) begin
+        bit [AXI_ADDR_BITS-1:0] line;
+        line = dram_addr(1, 7, line_order_row(trial), 12);
+        line_order_fill(1, line_order_row(trial), fill < 6);
+        repeat (lead) @(posedge clk);
+        masters[1].submit(make_burst(1, 0, 4, line - LINE_BYTES, 5));
+        repeat (gap) @(posedge clk);
+        masters[1].submit(make_burst(1, 0, 2, line - LINE_BYTES, 3));
+        repeat (lag) @(posedge clk);
+        masters[1].submit(make_burst(1, 1, 0, line, 5, 6, AXI_BURST_FIXED));
+        wait_idle(10_000, "reads of two IDs and a FIXED write");
+        trial++;
+      end
     end
   end
 endtask
@@ -103,21 +108,22 @@ endtask
 // ---------------------------------------------------------------------------
 // A FIXED read of seven beats of one line, a write racing it
 
-// Every beat is a read of the line of its own, in beat order. A whole-line
-// write of another ID follows the read by 0 to 40 cycles on every port.
+// Every beat is a read of the line of its own, in beat order. On every port a
+// whole-line write of another ID follows the read by 0 to 20 cycles, after
+// each of the two fills.
 task automatic test_line_order_fixed_read();
   int trial;
-  line_order_setup();
+  line_order_window_setup();
   trial = 0;
-  for (int lag = 0; lag <= 40; lag += 2) begin
-    foreach (masters[p]) begin
-      bit [AXI_ADDR_BITS-1:0] line;
-      line = dram_addr(p, 7, line_order_row(trial), 12);
-      masters[p].submit(make_burst(p, 0, 3, line, 6, 6, AXI_BURST_FIXED));
-    end
-    repeat (lag) @(posedge clk);
-    foreach (masters[p]) void'(write_line(p, dram_addr(p, 7, line_order_row(trial), 12), 5));
-    wait_idle(5_000, "FIXED reads and a write");
+  for (int lag = 0; lag <= 43; lag += 2) begin
+    int row;
+    row = line_order_row(trial);
+    foreach (masters[p]) line_order_fill(p, row, lag < 22);
+    foreach (masters[p])
+      masters[p].submit(make_burst(p, 0, 3, dram_addr(p, 7, row, 12), 6, 6, AXI_BURST_FIXED));
+    repeat (lag % 22) @(posedge clk);
+    foreach (masters[p]) void'(write_line(p, dram_addr(p, 7, row, 12), 5));
+    wait_idle(10_000, "FIXED reads and a write");
     trial++;
   end
 endtask
