@@ -85,6 +85,10 @@ module chw_txq
   logic write_ready;
   logic read_wait_valid;
   qidx_t read_wait_index;
+  logic read_queued;
+  logic prior_read_valid;
+  qidx_t prior_read_index;
+  logic [QUEUE_DEPTH-1:0] read_taken;
   logic [QUEUE_DEPTH-1:0] write_retire;
   logic [COUNT_BITS-1:0] read_count;
   logic [COUNT_BITS-1:0] write_count;
@@ -271,6 +275,11 @@ module chw_txq
       .insert_wait_index(read_wait_index),
       .insert_page      (read_page_next),
       .insert_ready     (read_ready),
+      .insert_queued    (read_queued),
+      .write_insert     (write_insert),
+      .write_line       (axi_txq_wr_line),
+      .write_wait_valid (prior_read_valid),
+      .write_wait_index (prior_read_index),
       .bank_events      (bank_events),
       .write_retire     (write_retire),
       .write_mode       (write_mode_q),
@@ -293,6 +302,7 @@ module chw_txq
       .act_row          (read_act_row),
       .act_aged         (read_act_aged),
       .act_take         (read_act_take),
+      .entry_taken      (read_taken),
       .entry_pending    (read_pending),
       .entry_hit        (read_hit),
       .entry_miss       (read_miss),
@@ -320,6 +330,9 @@ module chw_txq
       .read_line         (axi_txq_rd_line),
       .read_wait_valid   (read_wait_valid),
       .read_wait_index   (read_wait_index),
+      .prior_read_valid  (prior_read_valid),
+      .prior_read_index  (prior_read_index),
+      .read_taken        (read_taken),
       .resp_valid        (txq_axi_wr_resp_valid),
       .resp_row          (txq_axi_wr_resp_row),
       .resp_merged       (txq_axi_wr_resp_merged),
@@ -383,6 +396,7 @@ module chw_txq
 
   // Insert-to-pick bypass for a read that hits an open row while nothing
   // else is ready, so an idle page-hit read is picked in its insert cycle.
+  // A read of a line that is still queued as a read or a write waits its turn.
   // It yields to a registered PRE choice of its bank, which the row
   // candidate may take in this cycle. The row candidate then never waits
   // for the insert port.
@@ -393,8 +407,9 @@ module chw_txq
       pre_chosen |= pre_choices[c].valid && pre_choices[c].bank == axi_txq_rd_line.bank;
     end
     bypass_valid = read_insert && !read_wait_valid && read_hit_now && !write_mode_q &&
-        pack_txq_ready.rd[axi_txq_rd_line.bank] && !col_stop_q[axi_txq_rd_line.bank] &&
-        !bank_in(axi_txq_rd_line.bank, closing) && !pre_chosen;
+        !read_queued && pack_txq_ready.rd[axi_txq_rd_line.bank] &&
+        !col_stop_q[axi_txq_rd_line.bank] && !bank_in(axi_txq_rd_line.bank, closing) &&
+        !pre_chosen;
     bypass_req.kind = KIND_READ;
     bypass_req.line = axi_txq_rd_line;
     bypass_req.index = axi_txq_rd_rob_row;

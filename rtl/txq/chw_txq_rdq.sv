@@ -1,11 +1,13 @@
 // Read queue of the transaction queue
 //
 // Each entry holds one 64 B read line, its ROB row and, when it matched a
-// queued write at insert, the write entry it waits for. Entries keep their own
-// page state and age, and an age matrix chooses the best column pick and the
-// best ACT of the queue into offer registers, from which the window and the
-// row candidate select in the next cycle. An entry leaves the queue when it is
-// picked into the column issue window.
+// queued write at insert, the write entry it waits for. A read also waits for
+// the youngest older read of its line until that one is picked, so the reads
+// of a line enter the column issue window in insertion order. Entries keep
+// their own page state and age, and an age matrix chooses the best column pick
+// and the best ACT of the queue into offer registers, from which the window
+// and the row candidate select in the next cycle. An entry leaves the queue
+// when it is picked into the column issue window.
 module chw_txq_rdq
   import chw_pkg::*;
   import chw_txq_pkg::*;
@@ -28,6 +30,12 @@ module chw_txq_rdq
     input  qidx_t                                 insert_wait_index,
     input  page_t                                 insert_page,
     output logic                                  insert_ready,
+    output logic                                  insert_queued,
+    // write insert compare
+    input  logic                                  write_insert,
+    input  dram_line_t                            write_line,
+    output logic                                  write_wait_valid,
+    output qidx_t                                 write_wait_index,
     // state changes
     input  bank_events_t                          bank_events,
     input  logic          [ QUEUE_DEPTH-1:0]      write_retire,
@@ -58,6 +66,8 @@ module chw_txq_rdq
     output logic                                  starve_valid,
     output bank_t                                 starve_bank,
     output page_t                                 starve_page,
+    // entries picked in this cycle
+    output logic          [ QUEUE_DEPTH-1:0]      entry_taken,
     // page policy inputs
     output logic          [ QUEUE_DEPTH-1:0]      entry_pending,
     output logic          [ QUEUE_DEPTH-1:0]      entry_hit,
@@ -71,6 +81,10 @@ module chw_txq_rdq
   qidx_t [QUEUE_DEPTH-1:0] rob_row_q;
   logic [QUEUE_DEPTH-1:0] wait_valid_q;
   qidx_t [QUEUE_DEPTH-1:0] wait_index_q;
+  logic [QUEUE_DEPTH-1:0] tail_q;  // youngest queued read of its line
+  logic [QUEUE_DEPTH-1:0] prior_valid_q;  // an older read of the line is queued
+  logic [QUEUE_DEPTH-1:0][INDEX_BITS-1:0] prior_index_q;
+  logic [QUEUE_DEPTH-1:0] promoted_q;  // a write waits for it
   page_t [QUEUE_DEPTH-1:0] page_q;
   logic [QUEUE_DEPTH-1:0][AGE_BITS-1:0] age_q;
   logic [QUEUE_DEPTH-1:0] aged_q;
@@ -99,6 +113,13 @@ module chw_txq_rdq
   logic [2:0][QUEUE_DEPTH-1:0][RANK_BITS-1:0] age_rank;
   logic [QUEUE_DEPTH-1:0] entry_aged;
   logic [QUEUE_DEPTH-1:0] taken;
+
+  // Insert compares
+  logic [QUEUE_DEPTH-1:0] read_match;
+  logic [QUEUE_DEPTH-1:0] write_match;
+  logic [QUEUE_DEPTH-1:0] write_line_match;
+  logic [INDEX_BITS-1:0] read_match_index;
+  logic insert_prior_valid;
 
   logic [QUEUE_DEPTH-1:0] col_request;
   logic [QUEUE_DEPTH-1:0] act_request;
@@ -147,7 +168,8 @@ module chw_txq_rdq
   // Eligibility from registered state
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      ready[i] = valid_q[i] && !wait_valid_q[i] && (!write_mode || aged_q[i]);
+      ready[i] = valid_q[i] && !wait_valid_q[i] && !prior_valid_q[i] &&
+          (!write_mode || aged_q[i] || promoted_q[i]);
       // Taken from this cycle's window, so that the offer prefers a bank
       // group that is free when it is picked
       group_free[i] = !group_busy[group_q[i]] &&
@@ -245,6 +267,25 @@ module chw_txq_rdq
   end
 
   assign taken = col_take ? col_offer : '0;
+  assign entry_taken = taken;
+
+  // Insert compares against the youngest queued read of each line. A read
+  // picked in this cycle has left the queue, and the window orders it from
+  // there, so the take is the only late term and comes last.
+  always_comb begin
+    read_match_index = '0;
+    write_wait_index = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      read_match[i] = valid_q[i] && tail_q[i] && (line_q[i] == insert_line);
+      write_line_match[i] = valid_q[i] && (line_q[i] == write_line);
+      write_match[i] = write_line_match[i] && tail_q[i];
+      if (read_match[i]) read_match_index = read_match_index | INDEX_BITS'(i);
+      if (write_match[i]) write_wait_index = write_wait_index | qidx_t'(i);
+    end
+    insert_queued = |read_match;
+    insert_prior_valid = |read_match && !(|(read_match & taken));
+    write_wait_valid = |write_match && !(|(write_match & taken));
+  end
 
   // Entries. The free entry follows the line at the insert port every cycle
   // and is the youngest in the age matrix, so its data, page, age and stop
@@ -267,6 +308,10 @@ module chw_txq_rdq
         valid_q[i] <= 1'b0;
         wait_valid_q[i] <= 1'b0;
         wait_index_q[i] <= '0;
+        tail_q[i] <= 1'b0;
+        prior_valid_q[i] <= 1'b0;
+        prior_index_q[i] <= '0;
+        promoted_q[i] <= 1'b0;
         page_q[i] <= '0;
         age_q[i] <= '0;
         aged_q[i] <= 1'b0;
@@ -286,6 +331,18 @@ module chw_txq_rdq
         end else if (wait_valid_q[i] && write_retire[wait_index_q[i][INDEX_BITS-1:0]]) begin
           wait_valid_q[i] <= 1'b0;
         end
+
+        // Order among the reads of a line, and reads that a write waits for
+        if (alloc[i]) begin
+          tail_q[i] <= 1'b1;
+          prior_valid_q[i] <= insert_prior_valid;
+          prior_index_q[i] <= read_match_index;
+          promoted_q[i] <= 1'b0;
+        end else begin
+          if (insert_valid && read_match[i]) tail_q[i] <= 1'b0;
+          if (prior_valid_q[i] && taken[prior_index_q[i]]) prior_valid_q[i] <= 1'b0;
+          if (write_insert && write_line_match[i]) promoted_q[i] <= 1'b1;
+        end
         page_q[i] <= page_next;
         age_q[i]  <= age_next;
         aged_q[i] <= (age_next >= age_cap);
@@ -303,7 +360,7 @@ module chw_txq_rdq
     assign entry_pending[i] = valid_q[i];
     assign entry_hit[i] = valid_q[i] && page_q[i].hit;
     assign entry_miss[i] = valid_q[i] && page_q[i].open && !page_q[i].hit;
-    assign entry_aged[i] = valid_q[i] && !wait_valid_q[i] && aged_q[i];
+    assign entry_aged[i] = valid_q[i] && !wait_valid_q[i] && !prior_valid_q[i] && aged_q[i];
     assign entry_bank[i] = line_q[i].bank;
   end
 

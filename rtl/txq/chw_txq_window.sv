@@ -8,6 +8,9 @@
 // the other register is serving in the same SID, or the request picked in this
 // cycle unless that is a write of one burst. Bursts of one SID and two bank
 // groups can follow each other every 2 CK, while a change of SID waits tCCDR.
+// A request of a line that an older slot still holds waits in its slot until
+// that slot's last burst is granted, so the requests of one line are issued
+// whole and in pick order.
 module chw_txq_window
   import chw_pkg::*;
   import chw_txq_pkg::*;
@@ -42,6 +45,11 @@ module chw_txq_window
   logic [WINDOW_DEPTH-1:0] slot_valid_q;
   logic [WINDOW_DEPTH-1:0] slot_offered_q;
   win_req_t [WINDOW_DEPTH-1:0] slot_req_q;
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] slot_after_q;  // older slots of the same line
+  logic [WINDOW_DEPTH-1:0] slot_blocked_q;
+
+  logic [WINDOW_DEPTH-1:0] pick_line_match;
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] slot_after_d;
 
   logic [WINDOW_DEPTH-1:0] slot_valid_d;
   logic [WINDOW_DEPTH-1:0] slot_offered_d;
@@ -119,7 +127,7 @@ module chw_txq_window
       cand_group[k] = slot_group_q[cand_q[k].win_slot];
       cand_sid[k]   = slot_sid[cand_q[k].win_slot];
     end
-    waiting   = slot_valid_q & ~slot_offered_q;
+    waiting   = slot_valid_q & ~slot_offered_q & ~slot_blocked_q;
     free_slot = '0;
     for (int s = WINDOW_DEPTH - 1; s >= 0; s--) begin
       if (!slot_valid_q[s]) free_slot = win_t'(s);
@@ -219,7 +227,11 @@ module chw_txq_window
     // A write of one burst waits a cycle in its slot before it is offered.
     // In its pick cycle its own entry still counts as a hit of the row, which
     // would keep auto-precharge off the burst on a known conflict.
-    pick_direct = !(pick_req.kind == KIND_WRITE && pick_single);
+    // A pick of a line still in the window waits behind it in its slot
+    for (int t = 0; t < WINDOW_DEPTH; t++) begin
+      pick_line_match[t] = slot_valid_q[t] && slot_req_q[t].line == pick_req.line;
+    end
+    pick_direct = !(pick_req.kind == KIND_WRITE && pick_single) && !(|pick_line_match);
     for (int t = 0; t < WINDOW_DEPTH; t++) begin
       if (slot_valid_q[t] && slot_req_q[t].line.bank == pick_req.line.bank) pick_close = 1'b0;
     end
@@ -347,10 +359,18 @@ module chw_txq_window
     cand_d = combo_cand[cand_grant];
   end
 
+  // Older slots of the same line, dropped as their last bursts are granted
+  always_comb begin
+    for (int s = 0; s < WINDOW_DEPTH; s++) slot_after_d[s] = slot_after_q[s] & slot_valid_d;
+    if (pick_fire) slot_after_d[free_slot] = pick_line_match & slot_valid_d;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
       slot_offered_q <= '0;
+      slot_after_q <= '0;
+      slot_blocked_q <= '0;
       cand_q <= '0;
       stage_valid_q <= 1'b0;
       stage_slot_q <= '0;
@@ -362,6 +382,8 @@ module chw_txq_window
     end else begin
       slot_valid_q <= slot_valid_d;
       slot_offered_q <= slot_offered_d;
+      slot_after_q <= slot_after_d;
+      for (int s = 0; s < WINDOW_DEPTH; s++) slot_blocked_q[s] <= |slot_after_d[s];
       cand_q <= cand_d;
       stage_valid_q <= pick_fire && (pick_req.kind == KIND_WRITE);
       if (pick_fire) begin

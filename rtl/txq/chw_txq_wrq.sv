@@ -4,8 +4,10 @@
 // also its write-buffer row. Every inserted line is compared with every queued
 // entry once: a write merges into the open entry of its line or gets a new
 // entry that waits for the older one, and a read waits for the youngest entry
-// of its line. An entry whose strobes cover a 32 B half only partly reads that
-// half first (RMW fill) and is written once every touched half is settled.
+// of its line. A new entry also waits until the youngest queued read of its
+// line has been picked, and the window keeps its bursts behind that read's.
+// An entry whose strobes cover a 32 B half only partly reads that half first
+// (RMW fill) and is written once every touched half is settled.
 module chw_txq_wrq
   import chw_pkg::*;
   import chw_txq_pkg::*;
@@ -31,6 +33,10 @@ module chw_txq_wrq
     input  dram_line_t                             read_line,
     output logic                                   read_wait_valid,
     output qidx_t                                  read_wait_index,
+    // queued read that a new entry waits for, and the reads picked
+    input  logic                                   prior_read_valid,
+    input  qidx_t                                  prior_read_index,
+    input  logic          [  QUEUE_DEPTH-1:0]      read_taken,
     // insert result and settle reports
     output logic                                   resp_valid,
     output qidx_t                                  resp_row,
@@ -95,6 +101,8 @@ module chw_txq_wrq
   logic [QUEUE_DEPTH-1:0] promoted_q;  // a read waits for it
   logic [QUEUE_DEPTH-1:0] wait_valid_q;
   qidx_t [QUEUE_DEPTH-1:0] wait_index_q;
+  logic [QUEUE_DEPTH-1:0] prior_read_valid_q;  // an older read of the line is queued
+  qidx_t [QUEUE_DEPTH-1:0] prior_read_index_q;
   logic [QUEUE_DEPTH-1:0][HALVES-1:0] fill_pending_q;
   logic [QUEUE_DEPTH-1:0][HALVES-1:0] fill_done_q;
   logic [QUEUE_DEPTH-1:0] settled_q;  // settled state as the port knows it
@@ -184,11 +192,12 @@ module chw_txq_wrq
             !fill_pending_q[i][h];
       end
       settled_now[i] = &(~touched[i] | full[i] | fill_done_q[i]);
-      write_ready[i] = valid_q[i] && open_q[i] && !wait_valid_q[i] && settled_now[i] &&
+      write_ready[i] = valid_q[i] && open_q[i] && !wait_valid_q[i] && !prior_read_valid_q[i] &&
+          settled_now[i] &&
           (fill_pending_q[i] == '0);
       // No fill pick in the cycle a fill returns, which may drop the entry
-      fill_ready[i] = valid_q[i] && open_q[i] && !wait_valid_q[i] && (need_fill[i] != '0) &&
-          !fill_here[i];
+      fill_ready[i] = valid_q[i] && open_q[i] && !wait_valid_q[i] && !prior_read_valid_q[i] &&
+          (need_fill[i] != '0) && !fill_here[i];
     end
   end
 
@@ -450,6 +459,8 @@ module chw_txq_wrq
         promoted_q[i] <= 1'b0;
         wait_valid_q[i] <= 1'b0;
         wait_index_q[i] <= '0;
+        prior_read_valid_q[i] <= 1'b0;
+        prior_read_index_q[i] <= '0;
         fill_pending_q[i] <= '0;
         fill_done_q[i] <= '0;
         settled_q[i] <= 1'b0;
@@ -477,6 +488,8 @@ module chw_txq_wrq
           promoted_q[i] <= 1'b0;
           wait_valid_q[i] <= insert_wait_valid;
           wait_index_q[i] <= match_index;
+          prior_read_valid_q[i] <= prior_read_valid;
+          prior_read_index_q[i] <= prior_read_index;
           fill_pending_q[i] <= '0;
         end else begin
           if (!open_now[i]) open_q[i] <= 1'b0;
@@ -485,6 +498,9 @@ module chw_txq_wrq
           if (read_insert && read_match[i]) promoted_q[i] <= 1'b1;
           if (wait_valid_q[i] && retire[wait_index_q[i][INDEX_BITS-1:0]]) begin
             wait_valid_q[i] <= 1'b0;
+          end
+          if (prior_read_valid_q[i] && read_taken[prior_read_index_q[i][INDEX_BITS-1:0]]) begin
+            prior_read_valid_q[i] <= 1'b0;
           end
           if (taken[i] && fill_ready[i]) begin
             fill_pending_q[i] <= (fill_pending_q[i] | need_fill[i]) & ~fill_return;
