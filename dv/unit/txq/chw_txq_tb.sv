@@ -5,8 +5,9 @@
 // the initial content), so the write buffer, the RMW fills and the memory can
 // be followed without data. The grant model grants candidates with random
 // delay, keeps its own open rows and rejects any command a bank cannot take.
-// At the end every read is checked against the writes inserted before it and
-// the memory against the last write of every byte.
+// At the end every read is checked against the writes inserted before and
+// after it and against the reads of its line before it, and the memory against
+// the last write of every byte.
 module chw_txq_tb #(
     parameter int QUEUE_DEPTH = 64,
     parameter int SID_BITS    = 2
@@ -782,6 +783,16 @@ module chw_txq_tb #(
   // ---------------------------------------------------------------------------
   // End-of-test checks
 
+  // A write inserted after a read reaches it only through a merge into an
+  // entry of its line that was already queued when the read was inserted
+  function automatic bit write_group_before(int group, int read_cycle);
+    if (group < 0) return 1'b0;
+    for (int w = first_write; w < writes.size(); w++) begin
+      if (writes[w].group == group && writes[w].cycle <= read_cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic final_checks();
     int expected  [longint];
     int last_write[longint];
@@ -832,6 +843,11 @@ module chw_txq_tb #(
               "read %0d byte %0d returned version %0d, older than %0d", r, b, version, floor_version
               ));
         end
+        if (version > 0 && writes[version-1].cycle > reads[r].cycle &&
+            !write_group_before(writes[version-1].group, reads[r].cycle)) begin
+          fail($sformatf("read %0d byte %0d returned version %0d, written after the read", r, b,
+                         version));
+        end
         if (version > 0 && (writes[version-1].line != reads[r].line || group_dropped.exists(
                 writes[version-1].group
             ))) begin
@@ -840,6 +856,20 @@ module chw_txq_tb #(
         end
       end
     end
+    // A later read of a line never returns an older version than an earlier one
+    for (int r = first_read; r < reads.size(); r++) begin
+      for (int e = first_read; e < r; e++) begin
+        if (!reads[r].done || !reads[e].done || reads[e].line != reads[r].line) continue;
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (reads[r].version[b] < reads[e].version[b]) begin
+            fail($sformatf("read %0d byte %0d returned version %0d, older than read %0d's %0d", r,
+                           b, reads[r].version[b], e, reads[e].version[b]));
+            break;
+          end
+        end
+      end
+    end
+
     if (dut.u_rdq.count != 0 || dut.u_wrq.count != 0) begin
       fail($sformatf(
            "queues not empty at the end: %0d reads, %0d writes, valid %h %h",
@@ -1296,6 +1326,42 @@ module chw_txq_tb #(
     act_order_case(make_line(9, 4, 2), make_line(12, 5, 3), '1, 16);
   endtask
 
+  // Reads and writes of one line queued behind a window that the held column
+  // grants keep full, so the read offers are not taken for some cycles. Half
+  // of the rounds run in a write batch, in which the reads go only because a
+  // write of their line waits for them. Every read must return the line as it
+  // stood at its insert, and the write must not reach the line between the
+  // bursts of a read.
+  task automatic scenario_line_order();
+    row_grant_percent = 100;
+    cfg_sched.age_cap = 8'd255;
+    for (int n = 0; n < 40; n++) begin
+      int bank = (n * 3) % NUM_BANKS;
+      dram_line_t line = make_line(bank, 5, n % 8);
+      col_grant_percent = 100;
+      cfg_sched.wr_high_wm = (n % 2) ? 1 : (QIDX_BITS + 1)'(QUEUE_DEPTH * 3 / 4);
+      cfg_sched.wr_low_wm = (n % 2) ? 0 : (QIDX_BITS + 1)'(QUEUE_DEPTH / 4);
+      open_row(bank, 5);
+      idle_cycles(4);
+      if (n % 4 < 2) begin
+        col_grant_percent = 0;
+        for (int f = 0; f < WINDOW_DEPTH; f++) begin
+          step_with_read(make_line(bank, 5, 8 + f));
+        end
+      end
+      step_with_read(line);
+      step_with_read(line);
+      if (n % 3 == 0) step_with_read(line);
+      step_with_write(line, (n % 5 == 0) ? {32'h0, 32'hffff00ff} : '1);
+      if (n % 2 == 0) step_with_read(line);
+      idle_cycles(n % 7);
+      col_grant_percent = (n % 8 < 4) ? 100 : 50;
+      wait_drained();
+    end
+    cfg_sched.wr_high_wm = (QIDX_BITS + 1)'(QUEUE_DEPTH * 3 / 4);
+    cfg_sched.wr_low_wm = (QIDX_BITS + 1)'(QUEUE_DEPTH / 4);
+  endtask
+
   // Reset in mid-traffic, then an insert in the first cycle the queue accepts
   // one. What was in flight is dropped, so the checks cover only the traffic
   // after the reset, which goes to other rows.
@@ -1447,6 +1513,7 @@ module chw_txq_tb #(
       "reset": scenario_reset();
       "act_order": scenario_act_order();
       "back_to_back": scenario_back_to_back();
+      "line_order": scenario_line_order();
       "pre_beside_auto_pre": scenario_pre_beside_auto_pre();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
