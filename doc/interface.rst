@@ -661,7 +661,10 @@ inserted into the transaction queue. The port inserts the lines of its bursts
 in the order the bursts were accepted, one line per cycle per direction. A
 write line is inserted one cycle after its W beat is accepted at the earliest,
 and the first line of an exclusive write burst two cycles after. A read line
-and a write line can be inserted in the same cycle.
+and a write line can be inserted in the same cycle. The requests of one line
+are performed in that order, so a read never returns an older version of a
+line than an earlier read of it, nor a line that a write has reached only in
+part.
 
 .. list-table::
    :header-rows: 1

@@ -135,6 +135,30 @@ Every inserted line is compared with every queued write:
   row is written, and the write data path reads the row in a later cycle. The
   insert-to-pick bypass that serves the idle read latency is for reads only.
 
+The requests of one line are performed in the order they were inserted. An
+inserted read is compared with every queued read as well, and it waits until
+the youngest older read of its line has been picked. A new write entry waits
+in the same way for the youngest queued read of its line, and the reads of
+that line are promoted past batching. The insert-to-pick bypass does not take
+a read of a line that is still queued. Merging into an open write entry is the
+only way a write reaches the memory ahead of a read inserted before it, and
+only a read that already waits for that entry can see the merged bytes.
+
+In the column issue window a request waits in its slot while an older slot
+holds a request of its line, until that slot's last burst is granted. A pick
+of such a line is not loaded straight into a candidate register either. Two
+requests of one line are therefore never served by the two candidate registers
+at once, so a write of a line never goes between the two bursts of a read of
+it, and a later read never returns an older version of the line than an
+earlier one. For example, a 64 B read of line X whose first burst is granted
+at CK 1489 holds a whole-line write of X, inserted a few cycles later, until
+its second burst has been granted.
+
+Both orders are decided at insert and at pick and kept in registered bits: per
+queued entry the index of the read it waits for, and per window slot the older
+slots of its line. P1, P2 and the window refill only AND one registered bit
+into eligibility, and the take or grant that clears a wait reaches only flops.
+
 The exclusive monitor keeps eight reservations per port. Its order point is
 insertion into the queue, which is also the memory order. The outcomes at the
 ports are tabulated in :doc:`interface`. An exclusive read sets its
