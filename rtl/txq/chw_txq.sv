@@ -88,7 +88,7 @@ module chw_txq
   logic read_queued;
   logic prior_read_valid;
   qidx_t prior_read_index;
-  logic [QUEUE_DEPTH-1:0] read_taken;
+  logic [QUEUE_DEPTH-1:0] read_offered;
   logic [QUEUE_DEPTH-1:0] write_retire;
   logic [COUNT_BITS-1:0] read_count;
   logic [COUNT_BITS-1:0] write_count;
@@ -302,7 +302,7 @@ module chw_txq
       .act_row          (read_act_row),
       .act_aged         (read_act_aged),
       .act_take         (read_act_take),
-      .entry_taken      (read_taken),
+      .entry_offered    (read_offered),
       .entry_pending    (read_pending),
       .entry_hit        (read_hit),
       .entry_miss       (read_miss),
@@ -332,7 +332,8 @@ module chw_txq
       .read_wait_index   (read_wait_index),
       .prior_read_valid  (prior_read_valid),
       .prior_read_index  (prior_read_index),
-      .read_taken        (read_taken),
+      .read_offered      (read_offered),
+      .read_take         (read_take),
       .resp_valid        (txq_axi_wr_resp_valid),
       .resp_row          (txq_axi_wr_resp_row),
       .resp_merged       (txq_axi_wr_resp_merged),

@@ -66,8 +66,8 @@ module chw_txq_rdq
     output logic                                  starve_valid,
     output bank_t                                 starve_bank,
     output page_t                                 starve_page,
-    // entries picked in this cycle
-    output logic          [ QUEUE_DEPTH-1:0]      entry_taken,
+    // entry in the column offer
+    output logic          [ QUEUE_DEPTH-1:0]      entry_offered,
     // page policy inputs
     output logic          [ QUEUE_DEPTH-1:0]      entry_pending,
     output logic          [ QUEUE_DEPTH-1:0]      entry_hit,
@@ -120,6 +120,7 @@ module chw_txq_rdq
   logic [QUEUE_DEPTH-1:0] write_line_match;
   logic [INDEX_BITS-1:0] read_match_index;
   logic insert_prior_valid;
+  logic [QUEUE_DEPTH-1:0] prior_offered;
 
   logic [QUEUE_DEPTH-1:0] col_request;
   logic [QUEUE_DEPTH-1:0] act_request;
@@ -267,11 +268,11 @@ module chw_txq_rdq
   end
 
   assign taken = col_take ? col_offer : '0;
-  assign entry_taken = taken;
+  assign entry_offered = col_offer;
 
   // Insert compares against the youngest queued read of each line. A read
   // picked in this cycle has left the queue, and the window orders it from
-  // there, so the take is the only late term and comes last.
+  // there. The take comes late, so it is applied last to the offered entry.
   always_comb begin
     read_match_index = '0;
     write_wait_index = '0;
@@ -283,8 +284,9 @@ module chw_txq_rdq
       if (write_match[i]) write_wait_index = write_wait_index | qidx_t'(i);
     end
     insert_queued = |read_match;
-    insert_prior_valid = |read_match && !(|(read_match & taken));
-    write_wait_valid = |write_match && !(|(write_match & taken));
+    insert_prior_valid = |read_match && !(col_take && |(read_match & col_offer));
+    write_wait_valid = |write_match && !(col_take && |(write_match & col_offer));
+    for (int i = 0; i < QUEUE_DEPTH; i++) prior_offered[i] = col_offer[prior_index_q[i]];
   end
 
   // Entries. The free entry follows the line at the insert port every cycle
@@ -340,7 +342,7 @@ module chw_txq_rdq
           promoted_q[i] <= 1'b0;
         end else begin
           if (insert_valid && read_match[i]) tail_q[i] <= 1'b0;
-          if (prior_valid_q[i] && taken[prior_index_q[i]]) prior_valid_q[i] <= 1'b0;
+          if (prior_valid_q[i] && col_take && prior_offered[i]) prior_valid_q[i] <= 1'b0;
           if (write_insert && write_line_match[i]) promoted_q[i] <= 1'b1;
         end
         page_q[i] <= page_next;

@@ -33,10 +33,11 @@ module chw_txq_wrq
     input  dram_line_t                             read_line,
     output logic                                   read_wait_valid,
     output qidx_t                                  read_wait_index,
-    // queued read that a new entry waits for, and the reads picked
+    // queued read that a new entry waits for, and the read queue's pick
     input  logic                                   prior_read_valid,
     input  qidx_t                                  prior_read_index,
-    input  logic          [  QUEUE_DEPTH-1:0]      read_taken,
+    input  logic          [  QUEUE_DEPTH-1:0]      read_offered,
+    input  logic                                   read_take,
     // insert result and settle reports
     output logic                                   resp_valid,
     output qidx_t                                  resp_row,
@@ -103,6 +104,7 @@ module chw_txq_wrq
   qidx_t [QUEUE_DEPTH-1:0] wait_index_q;
   logic [QUEUE_DEPTH-1:0] prior_read_valid_q;  // an older read of the line is queued
   qidx_t [QUEUE_DEPTH-1:0] prior_read_index_q;
+  logic [QUEUE_DEPTH-1:0] prior_read_offered;
   logic [QUEUE_DEPTH-1:0][HALVES-1:0] fill_pending_q;
   logic [QUEUE_DEPTH-1:0][HALVES-1:0] fill_done_q;
   logic [QUEUE_DEPTH-1:0] settled_q;  // settled state as the port knows it
@@ -198,6 +200,13 @@ module chw_txq_wrq
       // No fill pick in the cycle a fill returns, which may drop the entry
       fill_ready[i] = valid_q[i] && open_q[i] && !wait_valid_q[i] && !prior_read_valid_q[i] &&
           (need_fill[i] != '0) && !fill_here[i];
+    end
+  end
+
+  // The read take comes late, so it meets the offered read last
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      prior_read_offered[i] = read_offered[prior_read_index_q[i][INDEX_BITS-1:0]];
     end
   end
 
@@ -499,7 +508,7 @@ module chw_txq_wrq
           if (wait_valid_q[i] && retire[wait_index_q[i][INDEX_BITS-1:0]]) begin
             wait_valid_q[i] <= 1'b0;
           end
-          if (prior_read_valid_q[i] && read_taken[prior_read_index_q[i][INDEX_BITS-1:0]]) begin
+          if (prior_read_valid_q[i] && read_take && prior_read_offered[i]) begin
             prior_read_valid_q[i] <= 1'b0;
           end
           if (taken[i] && fill_ready[i]) begin
