@@ -664,7 +664,8 @@ and the first line of an exclusive write burst two cycles after. A read line
 and a write line can be inserted in the same cycle. The requests of one line
 are performed in that order, so a read never returns an older version of a
 line than an earlier read of it, nor a line that a write has reached only in
-part.
+part. A write that merges into a queued write of its line is the one
+exception, because a read inserted between the two returns the bytes of both.
 
 .. list-table::
    :header-rows: 1

@@ -84,7 +84,10 @@ Ordering models (``dv/murphi``, ``make model``)
    the RAW stall, the compare that does not see the same-cycle pick, and a
    write picked in its own insert cycle. These became the findings M1 and M2
    of :doc:`design_review` and the tests ``txq_merge_race_*`` and
-   ``txq_rmw_*``.
+   ``txq_rmw_*``. Neither model has a second read of the line, the read
+   queue's pick or the column issue window, so the order of the reads of a
+   line and a write between the two bursts of a read are checked only in
+   simulation, by the queue's order checker and ``txq_line_order_*``.
 
 Test levels
 -----------
@@ -103,7 +106,7 @@ Test levels
      - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, initialization fill, reset in traffic, random traffic
    * - ``txq.list``
      - ``chw_txq``
-     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reset
+     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reads and a write of one line behind a full window in both batches, reset
    * - ``cmd.list``
      - ``chw_slot_pack`` with two ``chw_bank_timer``
      - the rounding corner cases, tFAW, every Table 32 pairing, tRREFD across PCs, REF beside a column command, MRS spacing, power commands, throughput, random sources; also run into the channel model

@@ -325,6 +325,17 @@ a test, a probe, or a review of the design or of its tests.
 - The testbench's `wait_status` counts 18 cycles for each STATUS poll,
   which takes 19, so the time limits of the waits that use it are about 5%
   longer than they read.
+- Requests of one line go through the queue and the issue window one at a
+  time: a read of a line is picked no earlier than the cycle after the
+  older read of its line, and it is offered to the command packer only once
+  that read's last burst is granted. By reasoning, not measured, the beats
+  of a narrow or FIXED read of one line therefore issue at about one per
+  three cycles. The sequential and random 64 B throughput runs did not move.
+- The line compare that keeps a pick of a line still in the issue window out
+  of the candidate registers, and the read queue's compare for the bypass,
+  sit on the path from the read insert port to the window's candidates. In
+  synthesis of `chw_txq` alone that path went from 40 ps to 36 ps of slack.
+  The builds were not synthesized again.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
