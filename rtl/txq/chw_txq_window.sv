@@ -224,13 +224,13 @@ module chw_txq_window
     pick_first_half = !pick_req.bursts[0];
     pick_single = (pick_req.bursts != 2'b11);
     pick_close = close_allowed[pick_req.line.bank];
-    // A write of one burst waits a cycle in its slot before it is offered.
-    // In its pick cycle its own entry still counts as a hit of the row, which
-    // would keep auto-precharge off the burst on a known conflict.
-    // A pick of a line still in the window waits behind it in its slot
     for (int t = 0; t < WINDOW_DEPTH; t++) begin
       pick_line_match[t] = slot_valid_q[t] && slot_req_q[t].line == pick_req.line;
     end
+    // A write of one burst waits a cycle in its slot before it is offered.
+    // In its pick cycle its own entry still counts as a hit of the row, which
+    // would keep auto-precharge off the burst on a known conflict. A pick of a
+    // line that a slot still holds waits behind that slot.
     pick_direct = !(pick_req.kind == KIND_WRITE && pick_single) && !(|pick_line_match);
     for (int t = 0; t < WINDOW_DEPTH; t++) begin
       if (slot_valid_q[t] && slot_req_q[t].line.bank == pick_req.line.bank) pick_close = 1'b0;
