@@ -58,9 +58,14 @@ Reference model (``dv/tb``)
    Keeps the reference memory of each port and the outstanding transactions.
    A read must return, byte by byte, a value that some write allowed by the
    ordering rules of :doc:`interface` could have left; a read after the BRESP
-   of a write must see that write or newer. It also predicts exclusive
-   outcomes, DECERR, SLVERR with RUSER, and per-ID order. Its exclusive
-   rules cover every burst shape. The tests ``top_exclusive_fixed_small``,
+   of a write must see that write or newer. Every read beat is a line request,
+   so its bytes must also agree on one place in the line's write order, where
+   each beat of a write is a step of its own. The beats of a port must take
+   rising places in insertion order (AR order, then beat order), checked both
+   ways as each beat is compared. Exclusive writes, writes cut by a reset and
+   writes that may answer SLVERR can be seen but are never required. It also
+   predicts exclusive outcomes, DECERR, SLVERR with RUSER, and per-ID order.
+   Its exclusive rules cover every burst shape. The tests ``top_exclusive_fixed_small``,
    ``top_exclusive_wrap_small``, ``top_exclusive_narrow_small``,
    ``top_exclusive_length_small``, ``top_exclusive_partial_small`` and
    ``top_exclusive_failed_small`` drive one shape or outcome each. An exclusive read accepted while an
@@ -121,7 +126,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, and an APB write on each of the first edges after the reset release
+     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, an APB write on each of the first edges after the reset release, and reads of one line behind a full issue window with writes racing them
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, zero steps, requests at initialization, interlocks with updates, reset
@@ -280,6 +285,17 @@ expects a batch of 32 WR (16 lines, give or take one) before the next RD.
 With WR_HIGH 1 and WR_LOW 0 programmed, the hold test saw 24 WR in the hold
 and failed. The stop test fails on the design (see the README's known
 issues).
+
+The ``top_line_order_*`` tests race writes against reads of one line. In
+``same_id_small``, ``ids_small`` and ``fixed_read_large`` two reads of a line
+(an INCR and a WRAP of one ID, INCRs of IDs 4 and 2, or the beats of one FIXED
+read) wait behind an issue window that four reads fill while they wait
+tRCDRD at 48 CK, and a narrow, FIXED or whole-line write of the line follows
+with WR_HIGH at 1. ``split_small`` runs RL 8, WL 8, tRTW 3 and tRCDRD 36 or
+48 with a whole-line write 0 to 23 cycles behind a 64 B read of a row not
+open. ``random_small`` sends random reads of 16 IDs over four lines per port
+with 30% writes and backpressure. On revision f5fc6ad all five failed at the
+reference model's order or one-place check, and on 6a9e4bf all five passed.
 
 ``top_long_burst_small`` sends INCR writes and reads of 65 to 256 beats, both
 ends included, with random sizes that keep each burst inside its 4 KB page and
