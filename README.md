@@ -336,6 +336,14 @@ a test, a probe, or a review of the design or of its tests.
   sit on the path from the read insert port to the window's candidates. In
   synthesis of `chw_txq` alone that path went from 40 ps to 36 ps of slack.
   The builds were not synthesized again.
+- The reference model checks the order of one line's reads against each
+  other and that each read beat holds the line at one place in its write
+  order, but not the place of a read against the writes inserted just before
+  or after it. The testbench cannot see the insert cycles, so a read that
+  races a write may return the old or the new line, also where the insert
+  order would name one. Exclusive writes and writes that may answer SLVERR
+  are never required of a read, and a byte value that two versions share
+  widens the place a beat can have.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
