@@ -661,15 +661,19 @@ four whole wake periods (16 tREFI), as printed by the tests
 Where requests meet
 -------------------
 
-The memory order of a port is the order in which its line requests are
-inserted into the transaction queue. The port inserts one line request per
-AR beat and one per W beat, in the order the bursts were accepted and in beat
-order within a burst, one per cycle per direction. A burst of whole 64 B beats
-is therefore one request per line, and each beat of a narrow or FIXED burst,
-read or write, is a request of its own to its line. A write line is inserted
-one cycle after its W beat is accepted at the earliest, and the first line of
-an exclusive write burst two cycles after. A read line and a write line can be
-inserted in the same cycle.
+The memory order of a port is the order in which its line requests are inserted
+into the transaction queue. The port inserts one line request per AR beat and
+one per W beat, in the order the bursts were accepted and in beat order within
+a burst, one per cycle per direction. A burst of whole 64 B beats is therefore
+one request per line, and each beat of a narrow or FIXED burst, read or write,
+is a request of its own to its line. A write line is inserted one cycle after
+its W beat is accepted at the earliest, and the first line of an exclusive
+write burst two cycles after. A read line and a write line can be inserted in
+the same cycle. The requests of one line are performed in that order, so a read
+never returns an older version of a line than an earlier read of it, nor a line
+that a write has reached only in part. A write that merges into a queued write
+of its line is the one exception, because a read inserted between the two
+returns the bytes of both.
 
 .. list-table::
    :header-rows: 1
@@ -721,8 +725,8 @@ can therefore see the line as it stood before the burst or after any one of
 its beats. For example, a read ordered between beats 0 and 1 of a four-beat
 FIXED burst returns the bytes that beat 0 wrote, not those of beat 3. In the
 same way each beat of a narrow or FIXED read reads its line on its own, so a
-write can fall between two beats of one read. A beat never returns an older
-version of its line than an earlier beat of the port's reads returned.
+write can fall between two beats of one read, while a later beat never
+returns an older version of the line than the beat before.
 
 The exclusive monitor counts the bytes of an access as the beat size times the
 number of beats, for every burst type. An exclusive access is monitored when

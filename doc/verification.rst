@@ -58,12 +58,17 @@ Reference model (``dv/tb``)
    Keeps the reference memory of each port and the outstanding transactions.
    A read must return, byte by byte, a value that some write allowed by the
    ordering rules of :doc:`interface` could have left; a read after the BRESP
-   of a write must see that write or newer. It also predicts exclusive
-   outcomes, DECERR, SLVERR with RUSER, and per-ID order. Poison is kept
-   per 32 B burst, and a read beat must be poisoned exactly when a burst
-   that its bytes come from is uncorrectable, so a beat of 32 B or less
-   answers by its own half alone. Its exclusive
-   rules cover every burst shape. The tests ``top_exclusive_fixed_small``,
+   of a write must see that write or newer. Every read beat is a line request,
+   so its bytes must also agree on one place in the line's write order, where
+   each beat of a write is a step of its own. The beats of a port must take
+   rising places in insertion order (AR order, then beat order), checked both
+   ways as each beat is compared. Exclusive writes, writes cut by a reset and
+   writes that may answer SLVERR can be seen but are never required. It also
+   predicts exclusive outcomes, DECERR, SLVERR with RUSER, and per-ID order.
+   Poison is kept per 32 B burst, and a read beat must be poisoned exactly
+   when a burst that its bytes come from is uncorrectable, so a beat of 32 B
+   or less answers by its own half alone. Its exclusive rules cover every
+   burst shape. The tests ``top_exclusive_fixed_small``,
    ``top_exclusive_wrap_small``, ``top_exclusive_narrow_small``,
    ``top_exclusive_length_small``, ``top_exclusive_partial_small`` and
    ``top_exclusive_failed_small`` drive one shape or outcome each. An exclusive read accepted while an
@@ -87,7 +92,10 @@ Ordering models (``dv/murphi``, ``make model``)
    the RAW stall, the compare that does not see the same-cycle pick, and a
    write picked in its own insert cycle. These became the findings M1 and M2
    of :doc:`design_review` and the tests ``txq_merge_race_*`` and
-   ``txq_rmw_*``.
+   ``txq_rmw_*``. Neither model has a second read of the line, the read
+   queue's pick or the column issue window, so the order of the reads of a
+   line and a write between the two bursts of a read are checked only in
+   simulation, by the queue's order checker and ``txq_line_order_*``.
 
 Test levels
 -----------
@@ -106,7 +114,7 @@ Test levels
      - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, beats poisoned only by their own halves, initialization fill, reset in traffic, random traffic
    * - ``txq.list``
      - ``chw_txq``
-     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reset
+     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reads and a write of one line behind a full window in both batches, reset
    * - ``cmd.list``
      - ``chw_slot_pack`` with two ``chw_bank_timer``
      - the rounding corner cases, tFAW, every Table 32 pairing, tRREFD across PCs, REF beside a column command, MRS spacing, power commands, throughput, random sources; also run into the channel model
@@ -121,7 +129,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, an APB write on each of the first edges after the reset release, poison per 32 B burst with and without the fill, and traffic at the least tREFI
+     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, an APB write on each of the first edges after the reset release, poison per 32 B burst with and without the fill, traffic at the least tREFI, and reads of one line behind a full issue window with writes racing them
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, DESKEW_LENGTH and DESKEW_GAP written during a sweep, zero steps, requests at initialization, interlocks with updates and with power entries that training work reaches a cycle late, reset
@@ -314,6 +322,17 @@ expects a batch of 32 WR (16 lines, give or take one) before the next RD.
 With WR_HIGH 1 and WR_LOW 0 programmed, the hold test saw 24 WR in the hold
 and failed. The stop test fails on the design (see the README's known
 issues).
+
+The ``top_line_order_*`` tests race writes against reads of one line. In
+``same_id_small``, ``ids_small`` and ``fixed_read_large`` two reads of a line
+(an INCR and a WRAP of one ID, INCRs of IDs 4 and 2, or the beats of one FIXED
+read) wait behind an issue window that four reads fill while they wait
+tRCDRD at 48 CK, and a narrow, FIXED or whole-line write of the line follows
+with WR_HIGH at 1. ``split_small`` runs RL 8, WL 8, tRTW 3 and tRCDRD 36 or
+48 with a whole-line write 0 to 23 cycles behind a 64 B read of a row not
+open. ``random_small`` sends random reads of 16 IDs over four lines per port
+with 30% writes and backpressure. On revision f5fc6ad all five failed at the
+reference model's order or one-place check, and on 6a9e4bf all five passed.
 
 ``top_long_burst_small`` sends INCR writes and reads of 65 to 256 beats, both
 ends included, with random sizes that keep each burst inside its 4 KB page and

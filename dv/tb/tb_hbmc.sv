@@ -327,6 +327,7 @@ module tb_hbmc
   `include "tests/test_burst_poison.svh"
   `include "tests/test_refi_least.svh"
   `include "tests/test_checker_cases.svh"
+  `include "tests/test_line_order.svh"
 
   initial begin
     rst_n = 1'b0;

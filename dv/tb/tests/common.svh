@@ -144,6 +144,11 @@ task automatic run_named_test(string name);
     "checker_timing": test_checker_timing();
     "checker_power": test_checker_power();
     "checker_window": test_checker_window();
+    "line_order_same_id": test_line_order_same_id();
+    "line_order_ids": test_line_order_ids();
+    "line_order_fixed_read": test_line_order_fixed_read();
+    "line_order_split": test_line_order_split();
+    "line_order_random": test_line_order_random();
     default: run_review2_test(name);
   endcase
 endtask
