@@ -8,8 +8,9 @@ module chw_refresh
   import chw_pkg::*;
   import chw_refresh_pkg::*;
 #(
-    parameter  int SID_BITS  = 2,
-    localparam int NUM_BANKS = BANKS_PER_SID << SID_BITS
+    parameter  int SID_BITS        = 2,
+    parameter  int HOLD_SPARE_CK   = SPARE_MARGIN_CK,
+    localparam int NUM_BANKS       = BANKS_PER_SID << SID_BITS
 ) (
     input logic clk,
     input logic rst_n,
@@ -125,6 +126,18 @@ module chw_refresh
     end
   end
 
+  // Spare time of an all-bank hold: the larger tRCD and a margin for the
+  // pick, its grant and an ACT granted as the hold rose
+  logic [LONG_TIMER_BITS-1:0] spare_ck_q;
+  logic [CK_TIMER_BITS-1:0] rcd_ck;
+
+  assign rcd_ck = (cfg_timing.rcdrd > cfg_timing.rcdwr) ? cfg_timing.rcdrd : cfg_timing.rcdwr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) spare_ck_q <= '0;
+    else spare_ck_q <= LONG_TIMER_BITS'(rcd_ck) + LONG_TIMER_BITS'(HOLD_SPARE_CK);
+  end
+
   // Reconfiguration hold
   // A PC with a SID at the fallback debt keeps refreshing under a new hold
   // and reports busy until that SID is paid, because the rest of the update
@@ -178,6 +191,7 @@ module chw_refresh
         .refi_ck         (cfg_timing.refi),
         .rfcab_ck        (cfg_timing.rfcab),
         .rfcpb_ck        (cfg_timing.rfcpb),
+        .spare_ck        (spare_ck_q),
         .per_bank        (cfg_refresh.per_bank),
         .urgent_debt     (urgent_debt_q),
         .raa_count_enable(raa_count_enable_q),

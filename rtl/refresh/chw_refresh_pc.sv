@@ -5,8 +5,9 @@
 // grant broadcast, so a command from any source is counted once. In
 // power-down we let the debt grow to the urgency level and then pay it off
 // with REFab in either mode, so that one wake serves several tREFI. REFpb
-// rounds that fall behind to seven tREFI are paid with REFab as well. The
-// relief of a bank at RAAMMT spares a row that was opened and not yet used.
+// rounds that fall behind to seven tREFI are paid with REFab as well. A row
+// that was opened and not yet used is spared by the relief of a bank at
+// RAAMMT, and by an all-bank hold for its first spare_ck CK.
 module chw_refresh_pc
   import chw_pkg::*;
   import chw_refresh_pkg::*;
@@ -27,6 +28,7 @@ module chw_refresh_pc
     input logic            [      REFI_BITS-1:0] refi_ck,
     input logic            [LONG_TIMER_BITS-1:0] rfcab_ck,
     input logic            [LONG_TIMER_BITS-1:0] rfcpb_ck,
+    input logic            [LONG_TIMER_BITS-1:0] spare_ck,
     input logic                                  per_bank,
     input debt_t                                 urgent_debt,
     input logic                                  raa_count_enable,
@@ -285,6 +287,19 @@ module chw_refresh_pc
   assign relief_hold = refab_allowed && raa_ref_need;
   assign hold_all = obligation_hold || relief_hold;
 
+  // Spare time of an all-bank hold
+  // A row opened just before the hold keeps its bank out until its first
+  // RD or WR, or until the spare time runs out. Without it, at a tREFI near
+  // the REFab latency every row opened after a REFab was closed unused by
+  // the next hold and no request was ever served. The time limit keeps the
+  // REFab latency bounded when the opening request waits for a write batch.
+  logic hold_applied;
+  logic [TIMER_BITS-1:0] spare_wait_q;
+  logic spare;
+
+  assign hold_applied = refresh_enable && !self_refresh && !held;
+  assign spare = (spare_wait_q != '0);
+
   // Timers in CK: tRFCpb after a completed round, and the tRFC of our own
   // last command for the idle report. Both add the grant-to-pin margin.
   logic [TIMER_BITS-1:0] round_wait_q;
@@ -453,8 +468,8 @@ module chw_refresh_pc
 
   always_comb begin
     hold_next = '0;
-    if (refresh_enable && !self_refresh && !held) begin
-      if (obligation_hold) hold_next = '1;
+    if (hold_applied) begin
+      if (obligation_hold) hold_next = spare ? ~unserved_next : '1;
       else if (relief_hold) hold_next = ~unserved_next;
       for (int ba = 0; ba < BANKS_PER_SID; ba++) begin
         if (refpb_lock_next.banks[ba])
@@ -493,6 +508,7 @@ module chw_refresh_pc
       catch_up_paid_q <= 1'b0;
       round_wait_q <= '0;
       rfc_wait_q <= '0;
+      spare_wait_q <= '0;
       grant_pending_q <= 1'b0;
       alarm_q <= 1'b0;
     end else begin
@@ -517,6 +533,9 @@ module chw_refresh_pc
 
       if (own_grant) rfc_wait_q <= rfc_load;
       else if (rfc_wait_q != '0) rfc_wait_q <= count_down(rfc_wait_q);
+
+      if (!(hold_applied && obligation_hold)) spare_wait_q <= TIMER_BITS'(spare_ck);
+      else if (spare_wait_q != '0) spare_wait_q <= count_down(spare_wait_q);
     end
   end
 

@@ -25,6 +25,9 @@ package chw_refresh_pkg;
   // Margin for the grant-to-pin offset of a row command, in CK
   localparam int GRANT_TO_PIN_CK = 9;
 
+  // Margin of the spare time of an all-bank hold beyond tRCD, in CK
+  localparam int SPARE_MARGIN_CK = 24;
+
   typedef logic signed [DEBT_BITS-1:0] debt_t;
 
   // Row command of the grant broadcast, as the ledgers and counters need it

@@ -26,6 +26,8 @@ module chw_refresh_checker
     input logic                                      relief_hold,
     input logic                                      obligation_hold,
     input logic           [     NUM_BANKS-1:0]       unserved,
+    input logic                                      spare,
+    input logic           [LONG_TIMER_BITS-1:0]       spare_ck,
     input logic                                      refpb_fallback,
     input logic                                      refab_allowed,
     input logic                                      recfg_drain,
@@ -110,19 +112,43 @@ module chw_refresh_checker
       |=> !(refresh_cand.valid && refresh_cand.req.cmd == ROW_REFAB))
   else $error("REFab offered in REFpb mode outside a catch-up");
 
-  // REFpb fallback holds the whole PC
+  // REFpb fallback holds the whole PC but the rows spared
   a_fallback_holds_all :
   assert property (@(posedge clk) disable iff (!rst_n)
       refresh_enable && !self_refresh && !recfg_hold && refpb_fallback && refab_allowed
-      |=> (bank_hold == '1))
+      |=> ((bank_hold | $past(spare ? unserved : '0)) == '1))
   else $error("REFpb fallback without every bank held");
 
   // Urgency during a catch-up holds the whole PC in REFpb mode too
   a_wake_holds_all :
   assert property (@(posedge clk) disable iff (!rst_n)
       refresh_enable && !self_refresh && !recfg_hold && per_bank && catch_up &&
-      (sid_urgent != '0) && refab_allowed |=> (bank_hold == '1))
+      (sid_urgent != '0) && refab_allowed |=> ((bank_hold | $past(spare ? unserved : '0)) == '1))
   else $error("urgency during a catch-up without every bank held");
+
+  // Spare time of an all-bank hold
+  // A row opened and not yet used stays out of the hold for the first
+  // ceil(spare_ck / 3) cycles of the hold, and never longer
+  int hold_cycles_q;
+  logic obligation_applied;
+
+  assign obligation_applied = refresh_enable && !self_refresh && !held && obligation_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_cycles_q <= 0;
+    else if (obligation_applied) hold_cycles_q <= hold_cycles_q + 1;
+    else hold_cycles_q <= 0;
+  end
+
+  a_spare_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      obligation_applied && (hold_cycles_q < (int'(spare_ck) + 2) / 3) |-> spare)
+  else $error("all-bank hold without its spare time");
+
+  a_spare_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      obligation_applied && (hold_cycles_q >= (int'(spare_ck) + 2) / 3) |=> (bank_hold == '1))
+  else $error("all-bank hold still spares a row after its spare time");
 
   // Under traffic the catch-up ends once it has paid a REFab, no SID is
   // urgent and a row is open, so that REFpb rounds pay the later tREFI
@@ -150,17 +176,21 @@ module chw_refresh_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       !per_bank && !rfm_enabled && !refab_allowed && (act_block != '0));
 
-  // Outside the obligations and the urgent REFpb banks, a hold never takes
-  // a row that was opened and not yet used
-  a_relief_spares_unserved :
+  // Outside the urgent REFpb banks, a hold never takes a row that was opened
+  // and not yet used, unless an all-bank hold has used up its spare time
+  a_hold_spares_unserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !per_bank && !obligation_hold |=> (bank_hold & $past(
+      !per_bank && (!obligation_hold || spare) |=> (bank_hold & $past(
       unserved
   )) == '0)
-  else $error("RAA relief held a row before its first column command");
+  else $error("refresh held a row before its first column command");
 
   c_relief_spares :
   cover property (@(posedge clk) disable iff (!rst_n) relief_hold && (unserved != '0));
+
+  c_obligation_spares :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      obligation_applied && spare && (unserved != '0));
 
   c_fallback :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -216,6 +246,8 @@ bind chw_refresh_pc chw_refresh_checker #(
     .relief_hold       (relief_hold),
     .obligation_hold   (obligation_hold),
     .unserved          (unserved_next),
+    .spare             (spare),
+    .spare_ck          (spare_ck),
     .refpb_fallback    (refpb_fallback),
     .refab_allowed     (refab_allowed),
     .recfg_drain       (recfg_drain),

@@ -23,6 +23,7 @@ module chw_refresh_formal
     parameter  bit CHECK_RAA      = 1'b0,
     parameter  bit CHECK_RFM      = 1'b0,
     parameter  int RAA_BANK       = 0,
+    parameter  int SPARE_CK       = 3,
     localparam int NUM_BANKS      = BANKS_PER_SID << SID_BITS,
     localparam int NUM_SIDS       = 1 << SID_BITS
 ) (
@@ -221,8 +222,11 @@ module chw_refresh_formal
   logic refresh_recfg_raa_zero;
   logic [1:0] refresh_csr_debt_alarm;
 
+  // The spare time shrinks with the tREFI range of the proofs, which is
+  // about a tenth of the standard set's REFab latency
   chw_refresh #(
-      .SID_BITS(SID_BITS)
+      .SID_BITS     (SID_BITS),
+      .HOLD_SPARE_CK(SPARE_CK)
   ) u_refresh (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -327,6 +331,7 @@ module chw_refresh_formal
         grants_q.row.valid <= grant_valid;
         grants_q.row.req <= grant_req;
         grants_q.row.half <= grant_half[pc];
+        grants_q.col <= '0;
         open_q <= open_now;
         acted_q <= '0;
         if (grants_q.row.valid && grants_q.row.req.cmd == ROW_ACT) begin
@@ -428,6 +433,64 @@ module chw_refresh_formal
         .sid_window_full(u_refresh.g_pc[pc].u_pc.sid_window_full),
         .raa            (u_refresh.g_pc[pc].u_pc.u_raa.raa_q)
     );
+  end
+
+  // Spare time of an all-bank hold
+  // A bank opened since it was last closed keeps out of an all-bank hold
+  // for its first SPARE_CYCLES cycles, and after them every bank is held.
+  // The harness sends no RD or WR, so only a close ends a mark, and tRCD is
+  // zero here. Checked in REFab mode, where no REFpb lock adds banks.
+  localparam int SPARE_CYCLES = (SPARE_CK + 2) / 3;
+
+  logic [NUM_BANKS-1:0] marked_q;
+  logic [NUM_BANKS-1:0] marked_now;
+  logic obligation_now;
+  logic [$clog2(SPARE_CYCLES+2)-1:0] hold_age_q;
+  logic spare_expected_q;
+  logic all_expected_q;
+  logic [NUM_BANKS-1:0] marked_seen_q;
+
+  assign obligation_now = !PER_BANK && u_refresh.g_pc[0].u_pc.hold_applied &&
+      u_refresh.g_pc[0].u_pc.obligation_hold;
+
+  always_comb begin
+    marked_now = marked_q;
+    if (g_pc[0].grants_q.row.valid) begin
+      unique case (g_pc[0].grants_q.row.req.cmd)
+        ROW_ACT: marked_now[g_pc[0].grants_q.row.req.bank] = 1'b1;
+        ROW_PREPB, ROW_REFPB, ROW_RFMPB: marked_now[g_pc[0].grants_q.row.req.bank] = 1'b0;
+        ROW_PREAB, ROW_REFAB, ROW_RFMAB: marked_now = '0;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q <= '0;
+      hold_age_q <= '0;
+      spare_expected_q <= 1'b0;
+      all_expected_q <= 1'b0;
+      marked_seen_q <= '0;
+    end else begin
+      marked_q <= marked_now;
+      if (!obligation_now) hold_age_q <= '0;
+      else if (hold_age_q != ($clog2(SPARE_CYCLES + 2))'(SPARE_CYCLES)) hold_age_q <= hold_age_q + 1'b1;
+      spare_expected_q <= obligation_now &&
+          (hold_age_q < ($clog2(SPARE_CYCLES + 2))'(SPARE_CYCLES));
+      all_expected_q <= obligation_now &&
+          (hold_age_q >= ($clog2(SPARE_CYCLES + 2))'(SPARE_CYCLES));
+      marked_seen_q <= marked_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK_LEDGER) begin
+      spare_rule_keeps : assert (!spare_expected_q ||
+          ((NUM_BANKS'(refresh_txq_bank_hold[0]) & marked_seen_q) == '0));
+      spare_rule_ends : assert (!all_expected_q || (NUM_BANKS'(refresh_txq_bank_hold[0]) == '1));
+      spare_rule_used : cover (spare_expected_q && (marked_seen_q != '0));
+    end
   end
 
   // Nothing is offered once the hold has been taken

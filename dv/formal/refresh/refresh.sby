@@ -17,6 +17,8 @@ fallback_ab ledger_fallback_ab bmc
 refi_change_ab ledger_refi_change_ab bmc
 refi_change_pb ledger_refi_change_pb bmc
 fallback_reach ledger_fallback_pb cover
+spare_ab ledger_ab bmc
+spare_reach ledger_ab cover
 
 [options]
 prove: mode prove
@@ -35,6 +37,8 @@ fallback_ab: depth 48
 refi_change_ab: depth 36
 refi_change_pb: depth 36
 fallback_reach: depth 24
+spare_ab: depth 24
+spare_reach: depth 24
 
 [engines]
 prove: abc pdr
@@ -74,6 +78,9 @@ refi_change_ab: chformal -assert -remove c:* c:*debt_limit* %d c:*pull_in_limit*
 refi_change_pb: chformal -assert -remove c:* c:*debt_limit* %d c:*pull_in_limit* %d c:*window_limit* %d c:*hold_quiet* %d
 fallback_reach: chformal -assert -remove
 fallback_reach: chformal -cover -remove c:* c:*fallback_debt* %d
+spare_ab: chformal -assert -remove c:* c:*spare_rule_keeps* %d c:*spare_rule_ends* %d
+spare_reach: chformal -assert -remove c:* c:*spare_rule_keeps* %d c:*spare_rule_ends* %d
+spare_reach: chformal -cover -remove c:* c:*spare_rule_used* %d
 ~fallback_reach: select -assert-min 1 t:$assert t:$check %u
 fallback_reach: select -assert-min 3 t:$cover t:$check %u
 
