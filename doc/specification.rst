@@ -997,16 +997,34 @@ It pays every SID of the PC and restarts their rounds, and REFpb resumes with
 the next REFpb pick. Note that at URGENT 8 in REFpb mode every obligation is
 paid by this fallback, because the urgent rounds would start only above it.
 
+An all-bank hold (REFab urgency, the fallback, the wake payment and the
+reconfiguration hold) spares a row that was opened and not yet used for its
+first *E* CK, where
+
+*E* = max(tRCDRD, tRCDWR) + 24
+
+Refresh marks a bank when an ACT to it is in the grant broadcast and clears
+the mark with the first RD or WR to the bank, or with any command that closes
+it. During the first ceil(*E* / 3) cycles of the hold the marked banks stay
+out of it, and a bank joins the hold in the cycle after its mark is cleared.
+After that the hold takes every bank. The 24 CK cover the pick of the
+opening request, its grant and an ACT granted as the hold rose. Without the
+spare time, at a tREFI close to the REFab latency every row opened after a
+REFab was closed unused by the next hold and no request was ever served. The
+time limit matters when the opening request waits for a write batch, for
+example, and keeps the REFab latency bounded.
+
 The limits hold for any tREFI of at least the REFab latency *L*, the time from
 the charge that makes a SID urgent (or brings it to 7 in REFpb mode) to the
 REFab on the pins. In CK it is
 
-*L* = 6 + max(tRAS, WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9
+*L* = 6 + max(tRAS, *E* + WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9
 
 which covers two cycles for the hold to reach the queues, closing the last
-bank opened, the tRFC of a refresh already issued and the grant-to-pin delay.
-With the standard set *L* is 6 + 48 + 22 + 372 + 9 = 457 CK, so the shortest
-tREFI that keeps the limits is 457 CK. In steady state a SID then gains one
+bank opened (after the spare time and its write, if need be), the tRFC of a
+refresh already issued and the grant-to-pin delay. With the standard set *E*
+is 44 CK and *L* is 6 + 77 + 22 + 372 + 9 = 486 CK, so the shortest tREFI
+that keeps the limits is 486 CK. In steady state a SID then gains one
 tREFI and loses one REFab per tREFI and never passes 8. The fallback at 7
 leaves a second tREFI in REFpb mode, and URGENT below 8 leaves 8 - URGENT
 more in REFab mode, for a training window or a power-down exit that delays
@@ -1015,8 +1033,28 @@ The REFab also waits while some SID of the PC has nine payments in its
 rolling window. That wait ends within one tREFI, and it needs a SID that has
 paid ahead, which REFpb does by no more than the rest of one round.
 
+Requests also progress at every tREFI of at least *L*. The worst case is a
+PC whose debt stays at 8 (URGENT 8), which is held from each charge until its
+REFab, at most *L* later, and then waits out tRFCab. A row opened before the hold reaches the queue
+serves its request, because the request is picked within the spare time. If
+the REFab ends too late for any ACT before the next hold, that next REFab
+finds every bank closed and goes about 21 CK after the charge, so the
+following tREFI leaves at least tREFI - tRFCab - 21 CK (93 CK with the
+standard set at tREFI 486 CK) for ACTs. Each PC therefore serves at least one
+line in every two tREFI. Lines are served oldest first once they are aged,
+so a queued request is picked within
+
+   AGE_CAP + 2 x Q x ceil(2 x tREFI / 3)
+
+cycles of its insert, where 2 x Q counts the read and the write queue of its
+PC. With the standard set at tREFI 486 CK and AGE_CAP 64 that is
+64 + 64 x 324 = 20,800 cycles in the small build and 64 + 128 x 324 =
+41,536 cycles in the large one. The bound is loose, because it allows one
+line per two tREFI where the free time usually takes several ACTs.
+
 Software must keep tREFI at or above *L*, and the registers do not check it.
-Below *L* refresh runs by the same rules, but the limits are not guaranteed.
+Below *L* refresh runs by the same rules, but neither the limits nor the
+progress of requests are guaranteed.
 A charge that takes a SID past 8 postponed, or a payment that finds nine in
 the window, sets REFRESH_ALARM for the PC. The debt is still counted, so
 refresh catches up once tREFI is raised.
@@ -1148,11 +1186,12 @@ marked bank joins the hold in the cycle after its mark is cleared. The ACT
 that takes a bank to RAAMMT is therefore followed by its own request's column
 command, tRCD later, and only then is the bank closed (after tRAS or the write
 recovery, and tRP). A marked bank needs no other guard, because the queue
-offers the request's column command as soon as tRCD allows. The holds of the
-refresh obligations (REFab urgency, urgent REFpb rounds, the REFpb fallback,
-the wake payment and the reconfiguration hold) do not wait for marks, so the
-refresh limits and the REFab latency *L* are unchanged. A row opened just
-before such a hold can still be closed unused.
+offers the request's column command as soon as tRCD allows. The all-bank
+holds of the refresh obligations (REFab urgency, the REFpb fallback, the wake
+payment and the reconfiguration hold) spare marked banks only for their spare
+time *E*, which is counted in *L*. An urgent REFpb round does not wait for
+marks. It holds idle banks first, and a row it closes unused is opened again
+once its bank has had its REFpb.
 
 For example, take RAAMMT 4 and RAADEC 1 on a device that ignores RFM, and
 reads to random rows of one bank. The ACT that takes the bank to 4 is served,

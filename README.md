@@ -251,7 +251,7 @@ a test, a probe, or a review of the design or of its tests.
   every bank's idle mask instead, which is now registered a cycle ahead, and
   the grant meets by 5.5 ps at two SID bits (2.7 ps for speed).
 - The refresh limits are guaranteed only for a tREFI of at least the REFab
-  latency that the specification gives (457 CK with the standard set) and
+  latency that the specification gives (486 CK with the standard set) and
   for updates whose sequence after the idle report is shorter than one
   tREFI. The registers accept a shorter tREFI, and REFRESH_ALARM is then
   the only report of a limit passed. The fallback and tREFI-change proofs
