@@ -410,24 +410,34 @@ other tRREFD apart on the channel. With S SIDs per PC (1 in the small build, 4 i
 large one) and one round of 16 REFpb per SID, that is at most 2 x 16 x S
 REFpb. Between two rounds of one PC the urgent candidate waits out tRFCpb
 after the round's last REFpb, and only the other PC's two REFpb of that time
-overlap it, so each of the S - 1 gaps adds tRFCpb - 2 x tRREFD. The read's own
-bank can also be refreshed once on the way, which adds tRFCpb. We bound the
-wait of the oldest aged request of a queue, from the cycle it becomes the
-oldest to its pick, in cycles of 3 CK::
+overlap it, so each of the S - 1 gaps adds tRFCpb - 2 x tRREFD (or nothing,
+where tRFCpb is shorter). The read's own bank can also be refreshed once on
+the way, which adds tRFCpb. We bound the wait of the oldest aged request of a
+queue, from the cycle it becomes the oldest to its pick, in cycles of 3 CK::
 
-   W = 2 x 16 x S x ceil(tRREFD / 3) + ceil((S - 1) x (tRFCpb - 2 x tRREFD) / 3)
-       + ceil(tRFCpb / 3) + ceil((tRAS + tRP + tRCD) / 3) + ceil(tFAW / 3) + 16
+   W = 2 x 16 x S x ceil(tRREFD / 3) + ceil((S - 1) x max(0, tRFCpb - 2 x tRREFD) / 3)
+       + ceil(tRFCpb / 3) + ceil((max(C + tRP, tRC) + tRCD) / 3) + ceil(tFAW / 3)
+       + ceil((2 x WINDOW_DEPTH x tCCD + T) / 3) + 16
 
-The third term closes the bank (tRAS from its last ACT, then tRP) and opens it
-(tRCD), the fourth lets the ACT wait out one tFAW, and 16 cycles cover the
-window draining and the pipeline from the pick to G. A read line then waits at
-most AGE_CAP + ceil(2 x tCCDL x Q / 3) + W cycles from its insert to its pick,
+   C = max(tRAS, tRTP, WL + 2 + tWR), tRCD = max(tRCDRD, tRCDWR),
+   tCCD = max(tCCDS, tCCDL), T = max(tRTW, WL + 2 + tWTRL)
+
+The fourth term closes the bank and opens it again. The close waits tRAS from
+the last ACT, tRTP after a read or the write recovery WL + 2 + tWR after a
+write, whichever is longest, and then tRP, and the ACT also waits out tRC
+from the bank's last ACT. The fifth lets the ACT wait out one
+tFAW. The sixth drains the window of WINDOW_DEPTH (4) lines, two bursts each
+at most tCCD apart, with one turnaround between reads and writes, because
+the window can hold requests of the other kind picked before the wait began.
+The last 16 cycles cover the pipeline from the pick to G. A read line then
+waits at most AGE_CAP + ceil(2 x tCCDL x Q / 3) + W cycles from its insert to
+its pick,
 where Q is the queue depth, because up to Q older row hits go first, and when
 they share one bank group each line's two bursts are tCCDL apart.
 
 For example, at the standard timing set (tCK 0.7 ns, tRREFD 12 CK, tRFCpb
-172 CK, tRAS 47.5 CK, tRP 21.5 CK, tRCD 20 CK, tFAW 25 CK, tCCDL 4 CK) and
-AGE_CAP 64:
+172 CK, tRAS 47.5 CK, tRP 21.5 CK, tRTP 7.5 CK, WL 8 CK, tWR 23 CK, tRCD 20 CK,
+tFAW 25 CK, tCCDS 2 CK, tCCDL 4 CK, tRTW 12 CK, tWTRL 8 CK) and AGE_CAP 64:
 
 .. list-table::
    :header-rows: 1
@@ -440,13 +450,13 @@ AGE_CAP 64:
    * - large
      - 4
      - 64
-     - 512 + 148 + 58 + 30 + 9 + 16 = 773
-     - 64 + 171 + 773 = 1,008
+     - 512 + 148 + 58 + 30 + 9 + 17 + 16 = 790
+     - 64 + 171 + 790 = 1,025
    * - small
      - 1
      - 32
-     - 128 + 0 + 58 + 30 + 9 + 16 = 241
-     - 64 + 86 + 241 = 391
+     - 128 + 0 + 58 + 30 + 9 + 17 + 16 = 258
+     - 64 + 86 + 258 = 408
 
 The bound holds in REFpb mode while refresh keeps up, which means that no SID
 owes more than the urgency level when the request becomes the oldest aged and
@@ -454,9 +464,26 @@ no tREFI charge falls in the wait, the other queue is empty, no
 bank of the PC is at RAAMMT, no REFab or RFMab of the PC is in its tRFCab and
 the channel is neither quiesced nor in a power state. A write batch, REFab
 urgency, a refresh backlog (after self-refresh, for example) and ARFM add
-their own waits and are not covered. Each tREFI
-charge that falls in the wait adds one more round per SID, and with it the
-first two terms of W again.
+their own waits and are not covered by W.
+
+A tREFI charge that falls in the wait adds at most one more round per SID,
+with its own bank refreshed again, or one REFab of the PC, which closes the
+banks and waits out tRFCab. In cycles that is::
+
+   R = 2 x 16 x S x ceil(tRREFD / 3) + ceil((S - 1) x max(0, tRFCpb - 2 x tRREFD) / 3)
+       + ceil(tRFCpb / 3) + ceil((max(tRAS, WL + 2 + tWR) + tRP + tRFCab) / 3) + 8
+
+Charges come every tREFI / 3 cycles, so a wait of w cycles meets at most
+3w / tREFI + 1 of them, and a wait that begins with the bound W (or W_RAA
+below) is then at most::
+
+   W_REFI = ceil((W + R) x tREFI / (tREFI - 3 x R))
+
+where tREFI is larger than 3 x R. Where it is not, the rounds and REFab of
+one charge can take a whole tREFI, refresh may never let the request's ACT
+through, and no bound is stated. The large build at tREFI 1,500 CK is such a
+case (3 x R is 2,619 CK there). W_REFI also covers REFab urgency in REFab mode
+and the REFab of the REFpb fallback, which take the place of a round in R.
 
 RAA relief, described under `Refresh and refresh management`_, adds one
 relief to the wait. A relief lets the last row opened take its column
@@ -499,33 +526,40 @@ SID urgent. With the standard set and AGE_CAP 64:
    * - large
      - 5,571
      - 20 + 48 + 22 + 1,880 = 1,970
-     - 773 + 1,857 + 657 + 8 = 3,295
+     - 790 + 1,857 + 657 + 8 = 3,312
    * - small
      - 5,571
      - 20 + 48 + 22 + 728 = 818
-     - 241 + 1,857 + 273 + 8 = 2,379
+     - 258 + 1,857 + 273 + 8 = 2,396
    * - large
      - 1,500
      - 1,970
-     - 773 + 500 + 657 + 8 = 1,938
+     - 790 + 500 + 657 + 8 = 1,955
    * - small
      - 1,500
      - 818
-     - 241 + 500 + 273 + 8 = 1,022
+     - 258 + 500 + 273 + 8 = 1,039
 
 The queue's checker counts the cycles for which the same request stays the
 oldest aged one of its queue while the queue may pick and the other queue is
-empty. It fails past W, or past W_RAA once a bank of the PC has been at
-RAAMMT (``refresh_txq_act_block`` not zero) or a REFab or RFMab of the PC has
-been in the grant broadcast during the wait or in the ceil(tRFCab / 3) cycles
-before it. It cannot see the refresh mode or a backlog,
-so it also checks waits that the bound does not cover. The tests
+empty. It cannot see tREFI charges or the refresh mode, so it asserts W_REFI
+computed from the live timing set, with W_RAA in place of W once a bank of
+the PC has been at RAAMMT (``refresh_txq_act_block`` not zero) or a REFab or
+RFMab of the PC has been in the grant broadcast during the wait or in the
+ceil(tRFCab / 3) cycles before it. Where tREFI is not larger than 3 x R the
+checker is silent. With the standard set W_REFI is 3,139 cycles in the large
+build and 734 in the small one (7,898 and 3,353 with W_RAA), and at tREFI
+1,500 CK it is 1,884 cycles in the small build (4,340 with W_RAA) while the
+large build has no bound. A backlog after self-refresh is paid by catch-up
+REFab in idle moments and by the wake payment, which the checker sees as
+REFab, and the write batches are outside the count because the other queue
+is then not empty. The tests
 ``sched_starve_refpb_*`` run a row-hit stream on one bank per port with a
 10-line conflicting read every 300 cycles and REFpb urgent from a debt of one
 round, and print the worst wait from the AR handshake to the last beat. The
 line bound plus ceil(2 x tCCDL x L / 3) for the L lines of the burst,
-ceil(RL / 3) and 12 cycles of the port gives 1,053 cycles in the large build
-and 436 in the small one. The tests ``sched_conflict_refpb_*`` check the wait against a limit that
+ceil(RL / 3) and 12 cycles of the port gives 1,070 cycles in the large build
+and 453 in the small one. The tests ``sched_conflict_refpb_*`` check the wait against a limit that
 the test derives from these rules and that also counts a tREFI charge falling
 in the wait (1,102 cycles in the large build, 459 in the small one).
 
@@ -586,12 +620,12 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
      - 1, 2
      - large
      - 593 and 568 cycles from AR to the last beat of a conflicting read
-     - at most 1,053, the bound above
+     - at most 1,070, the bound above
    * - ``sched_starve_refpb_small``, ``sched_starve_refpb_s2_small``
      - 1, 2
      - small
      - 181 and 179 cycles
-     - at most 436
+     - at most 453
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
 one BL8 burst per PC every 2 CK. Row half-slots are shared: each PC places at

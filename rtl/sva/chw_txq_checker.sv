@@ -297,17 +297,22 @@ module chw_txq_checker
   a_bypass_pick_ready :
   assert property (bypass_take |-> ready.rd[pick_req.line.bank]);
 
-  // Wait of the oldest aged request. The specification bounds it, in
-  // cycles, by the urgent REFpb of both PCs of the channel, one REFpb of its
-  // own bank, closing and opening the bank, one tFAW and the pipeline. A wait
-  // that meets a bank at RAAMMT or an all-bank refresh is held to the longer
-  // bound through one RAA relief, which adds one tREFI, the relief itself and
-  // its pipeline. The count runs while the queue may pick and the other queue
-  // is empty.
+  // Wait of the oldest aged request
+  // W is the specification's bound without a tREFI charge: the urgent REFpb
+  // rounds of both PCs, one REFpb of the request's bank, closing the bank
+  // after its last column command and opening it again, one tFAW, the window
+  // draining with one bus turnaround, and the pipeline. A wait that meets a
+  // bank at RAAMMT or an all-bank refresh takes W_RAA, which adds one tREFI,
+  // the relief and its pipeline. Each tREFI charge in the wait can add R, one
+  // more round per SID or one more REFab, so the check allows
+  // ceil((W + R) x tREFI / (tREFI - 3R)) and is off where 3R reaches tREFI,
+  // because no bound is stated there. The count runs while the queue may
+  // pick and the other queue is empty.
   localparam int SIDS = 1 << SID_BITS;
   localparam int BANKS_PER_ROUND = 16;
   localparam int PIPELINE_CYCLES = 16;
   localparam int RELIEF_PIPELINE_CYCLES = 8;
+  localparam int REFAB_PIPELINE_CYCLES = 8;
 
   function automatic int cycles_of_ck(input int ck);
     return (ck + 2) / 3;
@@ -317,10 +322,26 @@ module chw_txq_checker
     return (first > second) ? first : second;
   endfunction
 
+  // Bound with the charges that fit in it, or 0 where there is none
+  function automatic int with_charges(input int base, input int charge, input int refi_ck);
+    longint total;
+    if (refi_ck <= 3 * charge) return 0;
+    total = longint'(base + charge) * refi_ck;
+    return int'((total + refi_ck - 3 * charge - 1) / (refi_ck - 3 * charge));
+  endfunction
+
+  int rounds;
+  int round_gap;
+  int rcd_ck;
+  int close_h;
+  int write_close_h;
+  int drain_ck;
+  int plain_wait;
+  int relief_wait;
+  int charge_wait;
+  int relief_ck;
   int starve_bound;
   int relief_bound;
-  int relief_ck;
-  int round_gap;
   int read_wait_q;
   int write_wait_q;
   logic [QUEUE_DEPTH-1:0] read_starve_q;
@@ -330,26 +351,40 @@ module chw_txq_checker
   logic relief_now;
   logic read_relief_q;
   logic write_relief_q;
+  logic bounded;
   int all_bank_wait_q;
 
   always_comb begin
     // Gap after each round but the last, less the other PC's two REFpb in it
     round_gap = int'(timing.rfcpb) - 2 * int'(timing.rrefd);
     if (round_gap < 0) round_gap = 0;
-    starve_bound = 2 * BANKS_PER_ROUND * SIDS * cycles_of_ck(int'(timing.rrefd)) +
-        cycles_of_ck((SIDS - 1) * round_gap) + cycles_of_ck(int'(timing.rfcpb)) +
-        (int'(timing.ras_h) + int'(timing.rp_h) + 2 * int'(timing.rcdrd) + 5) / 6 +
-        cycles_of_ck(int'(timing.faw)) + PIPELINE_CYCLES;
+    rounds = 2 * BANKS_PER_ROUND * SIDS * cycles_of_ck(int'(timing.rrefd)) +
+        cycles_of_ck((SIDS - 1) * round_gap);
+    rcd_ck = larger(int'(timing.rcdrd), int'(timing.rcdwr));
+    write_close_h = 2 * (int'(timing.wl) + 2) + int'(timing.wr_h);
+    close_h = larger(larger(int'(timing.ras_h), int'(timing.rtp_h)), write_close_h);
+    drain_ck = 2 * WINDOW_DEPTH * larger(int'(timing.ccds), int'(timing.ccdl)) +
+        larger(int'(timing.rtw), int'(timing.wl) + 2 + int'(timing.wtrl));
+    plain_wait = rounds + cycles_of_ck(int'(timing.rfcpb)) +
+        (larger(close_h + int'(timing.rp_h), 2 * int'(timing.rc)) + 2 * rcd_ck + 5) / 6 +
+        cycles_of_ck(int'(timing.faw)) +
+        cycles_of_ck(drain_ck) + PIPELINE_CYCLES;
     // Serve and close the last row opened, then one REFab, or an RFMpb for
     // every bank of the PC in turn, with the other PC's RFMpb taking every
     // second tRREFD slot of the channel
-    relief_ck = larger(int'(timing.rcdrd), int'(timing.rcdwr)) +
-        larger((int'(timing.ras_h) + 1) / 2, int'(timing.wl) + 2 + (int'(timing.wr_h) + 1) / 2) +
+    relief_ck = rcd_ck + (larger(int'(timing.ras_h), write_close_h) + 1) / 2 +
         (int'(timing.rp_h) + 1) / 2 + larger(
         int'(timing.rfcab),
         2 * int'(timing.rfcpb) + 2 * BANKS_PER_ROUND * SIDS * int'(timing.rrefd));
-    relief_bound = starve_bound + cycles_of_ck(int'(timing.refi)) + cycles_of_ck(relief_ck) +
+    relief_wait = plain_wait + cycles_of_ck(int'(timing.refi)) + cycles_of_ck(relief_ck) +
         RELIEF_PIPELINE_CYCLES;
+    // One charge: a round per SID with its own bank's REFpb, or a REFab
+    charge_wait = rounds + cycles_of_ck(int'(timing.rfcpb)) +
+        (larger(int'(timing.ras_h), write_close_h) + int'(timing.rp_h) +
+        2 * int'(timing.rfcab) + 5) / 6 + REFAB_PIPELINE_CYCLES;
+    starve_bound = with_charges(plain_wait, charge_wait, int'(timing.refi));
+    relief_bound = with_charges(relief_wait, charge_wait, int'(timing.refi));
+    bounded = (starve_bound != 0);
     relief_now = act_block != '0 || all_bank_wait_q != 0;
     read_counted = !quiesce && write_count == '0;
     write_counted = !quiesce && read_count == '0;
@@ -392,9 +427,11 @@ module chw_txq_checker
   end
 
   a_read_starve_bound :
-  assert property (read_wait_q <= (read_relief_q || relief_now ? relief_bound : starve_bound));
+  assert property (bounded |->
+      read_wait_q <= (read_relief_q || relief_now ? relief_bound : starve_bound));
   a_write_starve_bound :
-  assert property (write_wait_q <= (write_relief_q || relief_now ? relief_bound : starve_bound));
+  assert property (bounded |->
+      write_wait_q <= (write_relief_q || relief_now ? relief_bound : starve_bound));
 
   // A row grant of another source that is not a bank command (power-down or
   // self-refresh entry or exit) finds every bank closed and the queue
