@@ -485,7 +485,7 @@ start 4,000 CK after a charge at tREFI 5,571 CK:
      - 4,000 CK after the commit, then every 8,000 CK
 
 The limits above hold for every tREFI of at least the REFab latency that the
-specification gives (486 CK with the standard set), in both modes and across
+specification gives (536 CK with the standard set), in both modes and across
 any change between such values. An update that starts while a SID of a PC is
 at 7 postponed waits until a REFab, sent in either mode, brings that SID to 6,
 and no SID leaves an update above 7. A tREFI below that latency is accepted,

@@ -1057,13 +1057,18 @@ The limits hold for any tREFI of at least the REFab latency *L*, the time from
 the charge that makes a SID urgent (or brings it to 7 in REFpb mode) to the
 REFab on the pins. In CK it is
 
-*L* = 6 + max(tRAS, *E* + WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9
+*L* = 6 + max(tRAS, *E* + *D* + WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9
+
+*D* = 2 x WINDOW_DEPTH x max(tCCDS, tCCDL) + max(tRTW, WL + 2 + tWTRL)
 
 which covers two cycles for the hold to reach the queues, closing the last
-bank opened (after the spare time and its write, if need be), the tRFC of a
-refresh already issued and the grant-to-pin delay. With the standard set *E*
-is 44 CK and *L* is 6 + 77 + 22 + 372 + 9 = 486 CK, so the shortest tREFI
-that keeps the limits is 486 CK. In steady state a SID then gains one
+bank opened, the tRFC of a refresh already issued and the grant-to-pin delay.
+A bank closes tRAS after its ACT at the earliest. A row spared by the hold
+has its request picked within *E*, the window of WINDOW_DEPTH (4) lines then
+drains within *D*, two bursts a line with one turnaround between reads and
+writes, and the last write's recovery follows. With the standard set *E* is
+44 CK, *D* is 50 CK and *L* is 6 + 127 + 22 + 372 + 9 = 536 CK, so the
+shortest tREFI that keeps the limits is 536 CK. In steady state a SID then gains one
 tREFI and loses one REFab per tREFI and never passes 8. The fallback at 7
 leaves a second tREFI in REFpb mode, and URGENT below 8 leaves 8 - URGENT
 more in REFab mode, for a training window or a power-down exit that delays
@@ -1078,17 +1083,17 @@ REFab, at most *L* later, and then waits out tRFCab. A row opened before the hol
 serves its request, because the request is picked within the spare time. If
 the REFab ends too late for any ACT before the next hold, that next REFab
 finds every bank closed and goes about 21 CK after the charge, so the
-following tREFI leaves at least tREFI - tRFCab - 21 CK (93 CK with the
-standard set at tREFI 486 CK) for ACTs. Each PC therefore serves at least one
+following tREFI leaves at least tREFI - tRFCab - 21 CK (143 CK with the
+standard set at tREFI 536 CK) for ACTs. Each PC therefore serves at least one
 line in every two tREFI. Lines are served oldest first once they are aged,
 so a queued request is picked within
 
    AGE_CAP + 2 x Q x ceil(2 x tREFI / 3)
 
 cycles of its insert, where 2 x Q counts the read and the write queue of its
-PC. With the standard set at tREFI 486 CK and AGE_CAP 64 that is
-64 + 64 x 324 = 20,800 cycles in the small build and 64 + 128 x 324 =
-41,536 cycles in the large one. The bound is loose, because it allows one
+PC. With the standard set at tREFI 536 CK and AGE_CAP 64 that is
+64 + 64 x 358 = 22,976 cycles in the small build and 64 + 128 x 358 =
+45,888 cycles in the large one. The bound is loose, because it allows one
 line per two tREFI where the free time usually takes several ACTs.
 
 Software must keep tREFI at or above *L*, and the registers do not check it.

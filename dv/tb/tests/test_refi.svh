@@ -2,10 +2,10 @@
 // the command log
 
 // A legal change. The specification keeps the postponement and window
-// limits for every tREFI of at least the REFab latency (486 CK with the
+// limits for every tREFI of at least the REFab latency (536 CK with the
 // standard set) and across any change between such values, because a commit
 // charges at most once.
-localparam int REFI_LATENCY_CK = 486;
+localparam int REFI_LATENCY_CK = 536;
 localparam int REFI_MAX_POSTPONED = 8;
 localparam int REFI_MAX_PER_WINDOW = 9;
 

@@ -201,9 +201,30 @@ a test, a probe, or a review of the design or of its tests.
   in the large build the urgent REFpb rounds of one tREFI charge take about
   767 cycles, longer than tREFI itself (500 cycles), so the scheduling and
   refresh rules give no bound on a read that conflicts with a row-hit stream,
-  and the test's check fails. The specification's bound covers only a debt
-  at the urgency level with no tREFI charge in the wait, and not a write
-  batch, REFab urgency or a refresh backlog.
+  and the test's check fails. No wait bound is stated wherever 3R reaches
+  tREFI (see the specification's W_REFI), and the queue checker is silent
+  there. W_REFI also leaves out a SID that owes more than one round above
+  the urgency level when a wait begins, which a training window or an update
+  that delays refresh can cause; the checker still counts such waits.
+- The channel model's tREFI count starts at the device reset and the
+  controller's when refresh is enabled after initialization. A tREFI cut
+  soon after initialization (cycle 314 in `top_refi_least_*`) then charges
+  the model at the commit but not the controller, which stays one charge
+  behind. In REFab mode at URGENT 8 the model reports 9 postponed as soon as
+  the controller's debt reaches 8, so `top_refi_least_refab_small` and
+  `_large` fail at every tREFI tried (486 to 560 CK) while the controller's
+  own debt never passes 8. At URGENT 7, and in REFpb mode, where the
+  fallback pays at 7, the runs pass. Which origin matches the device is not
+  settled.
+- Requests progress at every tREFI of at least the REFab latency (536 CK
+  with the standard set) only because an all-bank hold spares an unused row
+  for max(tRCDRD, tRCDWR) + 24 CK. The 24 CK margin is reasoned, not
+  derived: a request that is not picked within it (behind a full window at a
+  long tCCDL, or waiting for a write batch) loses its row unused. The stated
+  longest wait at that tREFI assumes the queue serves aged lines oldest
+  first, and is loose (22,976 cycles in the small build). The refresh proofs
+  check the spare rule only in REFab mode, with no column commands and a
+  margin scaled to 3 CK.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
@@ -251,7 +272,7 @@ a test, a probe, or a review of the design or of its tests.
   every bank's idle mask instead, which is now registered a cycle ahead, and
   the grant meets by 5.5 ps at two SID bits (2.7 ps for speed).
 - The refresh limits are guaranteed only for a tREFI of at least the REFab
-  latency that the specification gives (486 CK with the standard set) and
+  latency that the specification gives (536 CK with the standard set) and
   for updates whose sequence after the idle report is shorter than one
   tREFI. The registers accept a shorter tREFI, and REFRESH_ALARM is then
   the only report of a limit passed. The fallback and tREFI-change proofs
