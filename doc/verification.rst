@@ -262,23 +262,29 @@ half whose line holds an uncorrectable other half (the small nofill run at
 cycle 330, on the first read of the first line).
 
 ``top_refi_least_*`` set tREFI to the least value that the specification
-allows (457 CK with the standard set) in REFab mode at URGENT 8, and send
-random 64 B reads and writes with six open per port to four rows of every
-port. Each request must end within the specification's wait at that tREFI,
-AGE_CAP + 2Q x ceil(2 x tREFI / 3) cycles from insert to pick, plus the
-port's ceil(2 x tCCDL x L / 3) for L lines, ceil(RL / 3) and 12 cycles, counted
-from its AR or AW handshake to its last beat or BRESP. A request past that
-bound or a violation reported by a channel model stops the run as a failure.
-No refresh debt may pass 8, REFRESH_ALARM must stay 0, no SID may have more
-than 9 payments in a rolling tREFI, and both PCs must serve reads and writes
-in the second half of the run. The channel models check every refresh
-obligation as in every other test. ``top_refi_least_refpb_small`` runs REFpb mode at the same tREFI, and
-``top_refi_least_465_small`` runs tREFI 465 CK with twelve open per port and a
-15-beat write on each port every 1,000 cycles. On f5fc6ad every run fails: in
-the small build a read opened at cycle 1,467 passes its bound of 19,605
-cycles at cycle 21,073 (REFab) and the last RD of PC1 is at CK 4,472, REFpb
-stalls likewise, the 465 CK run stalls at cycle 21,622, and the large build
-passes 8 postponed refreshes on every channel at CK 4,652.
+allows, the REFab latency *L* (486 CK with the standard set), in REFab mode
+at URGENT 8, and send random 64 B reads and writes with six open per port to
+four rows of every port. Each request must end within the specification's
+wait at that tREFI, AGE_CAP + 2Q x ceil(2 x tREFI / 3) cycles from insert to
+pick, plus the port's ceil(2 x tCCDL x L / 3) for L lines, ceil(RL / 3) and
+12 cycles, counted from its AR or AW handshake to its last beat or BRESP. A
+request past that bound or a violation reported by a channel model stops
+the run as a failure. No refresh debt may pass 8, REFRESH_ALARM must stay 0,
+no SID may have more than 9 payments in a rolling tREFI, and both PCs must
+serve reads and writes in the second half of the run. The channel models
+check every refresh obligation as in every other test.
+``top_refi_least_refpb_small`` runs REFpb mode, and
+``top_refi_least_writes_small`` keeps twelve open per port and sends a
+15-beat write on each port every 1,000 cycles.
+
+On f5fc6ad, whose specification gave *L* as 457 CK, every run at 457 CK
+failed. In the small build a read opened at cycle 1,467 passed its bound of
+19,605 cycles at cycle 21,073 (REFab), and the last RD of PC1 was at CK
+4,472. REFpb stalled likewise, a run at 465 CK with the 15-beat writes
+stalled at cycle 21,622, and the large build passed 8 postponed refreshes on
+every channel at CK 4,652. The same RTL at 486 CK passed the REFpb run with
+the writes, twelve open per port, at a worst read wait of 20,769 cycles
+against 20,821.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
