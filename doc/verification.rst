@@ -290,9 +290,9 @@ and response was right but a checker stopped the run. In
 row of one bank under urgent REFpb (URGENT 1) at tREFI 1,500 CK, and every 300
 cycles a 4-line read starts on another row of that bank. Each conflicting
 read, from AR to its last beat, must finish within the age cap, a queue of
-older row hits, the bound B on the oldest aged request with the tREFI
+older row hits, the bound W_REFI on the oldest aged request with the tREFI
 charges in its wait, the burst's other lines and the idle read latency. The
-test computes B from the specification's formula for the timing set and
+test computes W_REFI from the specification's formulas for the timing set and
 fails where the specification states no bound. ``checker_timing_*`` commit
 a timing set drawn from each seed, with long tCCDS and tCCDL, RL 63 with
 tRCD 48 and tRTW 57, a tRFCab up to 1,000 CK or a tRC well above tRAS plus

@@ -8,72 +8,73 @@ function automatic int ceil_div(int a, int b);
   return (a + b - 1) / b;
 endfunction
 
-// Whole CK of a time held in halves
-function automatic int whole_ck(int halves);
-  return ceil_div(halves, 2);
+function automatic int larger(int a, int b);
+  return (a > b) ? a : b;
 endfunction
 
 // Issue-window entries that the bound lets drain ahead of an aged request
 localparam int WINDOW_DEPTH = 4;
 
-// W of the specification (Command pipeline) for a timing set, in cycles:
-// the urgent REFpb rounds of both PCs, the request's own bank refreshed, its
-// close and open, one tFAW, the issue window draining with a turnaround,
-// and the pipeline
-function automatic int aged_wait_bound(timing_t t);
-  int sids;
-  int close_from;
-  int turnaround;
-  sids = 1 << SID_BITS;
-  close_from = whole_ck(int'(t.ras_h));
-  if (whole_ck(int'(t.rtp_h)) > close_from) close_from = whole_ck(int'(t.rtp_h));
-  if (int'(t.wl) + 2 + whole_ck(int'(t.wr_h)) > close_from)
-    close_from = int'(t.wl) + 2 + whole_ck(int'(t.wr_h));
-  turnaround = (int'(t.rtw) > int'(t.wl) + 2 + int'(t.wtrl)) ? int'(t.rtw) :
-      int'(t.wl) + 2 + int'(t.wtrl);
-  return 2 * 16 * sids * ceil_div(int'(t.rrefd), 3) + ceil_div((sids - 1) * round_gap(t), 3) +
-      ceil_div(int'(t.rfcpb), 3) +
-      ceil_div(close_from + whole_ck(int'(t.rp_h)) + ((t.rcdrd > t.rcdwr) ? int'(t.rcdrd) :
-                                                       int'(t.rcdwr)), 3) +
-      ceil_div(int'(t.faw), 3) +
-      ceil_div(2 * WINDOW_DEPTH * ((t.ccdl > t.ccds) ? int'(t.ccdl) : int'(t.ccds)) + turnaround, 3) +
-      16;
-endfunction
-
 // tRFCpb after a round less the other PC's two REFpb beside it
 function automatic int round_gap(timing_t t);
-  int gap;
-  gap = int'(t.rfcpb) - 2 * int'(t.rrefd);
-  return (gap > 0) ? gap : 0;
+  return larger(int'(t.rfcpb) - 2 * int'(t.rrefd), 0);
 endfunction
 
-// R, what one tREFI charge falling in the wait adds: a round per SID or
-// one REFab with the close before it
-function automatic int charge_wait(timing_t t);
-  int close_from;
-  close_from = whole_ck(int'(t.ras_h));
-  if (int'(t.wl) + 2 + whole_ck(int'(t.wr_h)) > close_from)
-    close_from = int'(t.wl) + 2 + whole_ck(int'(t.wr_h));
+// Urgent REFpb rounds of both PCs and the request's own bank refreshed
+function automatic int round_wait(timing_t t);
   return 2 * 16 * (1 << SID_BITS) * ceil_div(int'(t.rrefd), 3) +
-      ceil_div(((1 << SID_BITS) - 1) * round_gap(t), 3) + ceil_div(int'(t.rfcpb), 3) +
-      ceil_div(close_from + whole_ck(int'(t.rp_h)) + int'(t.rfcab), 3) + 8;
+      ceil_div(((1 << SID_BITS) - 1) * round_gap(t), 3) + ceil_div(int'(t.rfcpb), 3);
 endfunction
 
-// B, the bound on the oldest aged request with the charges that fall in its
-// wait, or -1 where the specification states none (tREFI <= 3R)
+// Write recovery from a WR, in halves
+function automatic int write_recovery_h(timing_t t);
+  return 2 * (int'(t.wl) + 2) + int'(t.wr_h);
+endfunction
+
+// W of the specification (Command pipeline) for a timing set, in cycles:
+// the rounds, the bank's close and open, one tFAW, the issue window
+// draining with one turnaround, and the pipeline. The halves of tRAS, tRP,
+// tRTP and tWR are kept until the last division.
+function automatic int aged_wait_bound(timing_t t);
+  int close_h;
+  int cycle_h;
+  int rcd;
+  int ccd;
+  int turnaround;
+  close_h = larger(larger(int'(t.ras_h), int'(t.rtp_h)), write_recovery_h(t));
+  cycle_h = larger(close_h + int'(t.rp_h), 2 * int'(t.rc));
+  rcd = larger(int'(t.rcdrd), int'(t.rcdwr));
+  ccd = larger(int'(t.ccds), int'(t.ccdl));
+  turnaround = larger(int'(t.rtw), int'(t.wl) + 2 + int'(t.wtrl));
+  return round_wait(t) + ceil_div(cycle_h + 2 * rcd, 6) + ceil_div(int'(t.faw), 3) +
+      ceil_div(2 * WINDOW_DEPTH * ccd + turnaround, 3) + 16;
+endfunction
+
+// R, what one tREFI charge in the wait adds: a round per SID with the own
+// bank again, or one REFab with the close before it
+function automatic int charge_wait(timing_t t);
+  return round_wait(t) +
+      ceil_div(larger(int'(t.ras_h), write_recovery_h(t)) + int'(t.rp_h) + 2 * int'(t.rfcab), 6) +
+      8;
+endfunction
+
+// W_REFI, the bound on the oldest aged request with the charges that fall
+// in its wait, or -1 where the specification states none (tREFI <= 3R)
 function automatic int charged_wait_bound(timing_t t);
   longint w;
   longint r;
+  longint refi;
   w = aged_wait_bound(t);
   r = charge_wait(t);
-  if (longint'(t.refi) <= 3 * r) return -1;
-  return int'(((w + r) * longint'(t.refi) + longint'(t.refi) - 3 * r - 1) /
-               (longint'(t.refi) - 3 * r));
+  refi = longint'(t.refi);
+  if (refi <= 3 * r) return -1;
+  return int'(((w + r) * refi + refi - 3 * r - 1) / (refi - 3 * r));
 endfunction
 
 // AR handshake to the last beat of a read burst of a few lines: the age
-// cap, up to a queue of older row hits in one bank group, B, the burst's
-// other lines as row hits, RL and the port. -1 where B is not stated.
+// cap, up to a queue of older row hits in one bank group, W_REFI, the
+// burst's other lines as row hits, RL and the port. -1 where W_REFI is not
+// stated.
 function automatic int read_burst_bound(timing_t t, int age_cap, int lines);
   int b;
   b = charged_wait_bound(t);
@@ -164,7 +165,7 @@ task automatic test_checker_starve();
                           conflicts[k].describe(), conflicts[k].t_addr, waited, bound));
     end
   end
-  $display("tb_hbmc: %0d conflicting 4-line reads under urgent REFpb, tREFI %0d CK: worst %0d cycles from AR to the last beat, bound %0d (W %0d, R %0d, B %0d), %0d over it",
+  $display("tb_hbmc: %0d conflicting 4-line reads under urgent REFpb, tREFI %0d CK: worst %0d cycles from AR to the last beat, bound %0d (W %0d, R %0d, W_REFI %0d), %0d over it",
            conflicts.size(), refi, worst, bound, aged_wait_bound(t), charge_wait(t),
            charged_wait_bound(t), over);
   if (conflicts.size() < 8 * NUM_PORTS) tb_fail("fewer conflicting reads than planned");
@@ -308,7 +309,7 @@ task automatic test_checker_timing();
       if (b.t_done - b.t_addr > bound) over++;
     end
   end
-  $display("tb_hbmc: single reads: worst %0d cycles from AR to the last beat, bound %0d (W %0d, R %0d, B %0d)",
+  $display("tb_hbmc: single reads: worst %0d cycles from AR to the last beat, bound %0d (W %0d, R %0d, W_REFI %0d)",
            worst, bound, aged_wait_bound(t), charge_wait(t), charged_wait_bound(t));
   if (bound < 0) tb_fail("no wait bound is stated for this set");
   else if (over != 0) tb_fail($sformatf("%0d single reads over the bound %0d", over, bound));
