@@ -485,7 +485,7 @@ start 4,000 CK after a charge at tREFI 5,571 CK:
      - 4,000 CK after the commit, then every 8,000 CK
 
 The limits above hold for every tREFI of at least the REFab latency that the
-specification gives (457 CK with the standard set), in both modes and across
+specification gives (486 CK with the standard set), in both modes and across
 any change between such values. An update that starts while a SID of a PC is
 at 7 postponed waits until a REFab, sent in either mode, brings that SID to 6,
 and no SID leaves an update above 7. A tREFI below that latency is accepted,
@@ -699,7 +699,7 @@ and a write line can be inserted in the same cycle.
    * - Read of a line with one failed pin
      - corrected data, OKAY, the event is counted
    * - Read of a line with an uncorrectable burst
-     - RRESP SLVERR with RUSER 1 on that beat
+     - RRESP SLVERR with RUSER 1 on each beat that has bytes of that burst. An aligned 64 B beat has bytes of both bursts of its line, and a beat of 32 B or less only of its own
    * - Partial write whose old burst is uncorrectable
      - if the burst is not fully written by merged writes when the old data arrives, nothing is written, every write merged into that line answers SLVERR, and later reads return the old data poisoned
    * - Partial write to never-written memory without the initialization fill
