@@ -150,21 +150,21 @@ task automatic test_checker_starve();
 
   worst = 0;
   over = 0;
-  if (bound < 0)
-    tb_fail($sformatf("no wait bound is stated for this set: tREFI %0d CK, R %0d cycles",
-                      refi, charge_wait(t)));
-  else foreach (conflicts[k]) begin
+  foreach (conflicts[k]) begin
     int waited;
     if (!conflicts[k].done) continue;
     waited = int'(conflicts[k].t_done - conflicts[k].t_addr);
     if (waited > worst) worst = waited;
-    if (waited > bound) begin
+    if (bound >= 0 && waited > bound) begin
       over++;
       if (over <= 5)
         tb_fail($sformatf("%s: AR at cycle %0d to last beat %0d cycles, bound %0d",
                           conflicts[k].describe(), conflicts[k].t_addr, waited, bound));
     end
   end
+  if (bound < 0)
+    tb_fail($sformatf("no wait bound is stated for this set: tREFI %0d CK, R %0d cycles", refi,
+                      charge_wait(t)));
   $display("tb_hbmc: %0d conflicting 4-line reads under urgent REFpb, tREFI %0d CK: worst %0d cycles from AR to the last beat, bound %0d (W %0d, R %0d, W_REFI %0d), %0d over it",
            conflicts.size(), refi, worst, bound, aged_wait_bound(t), charge_wait(t),
            charged_wait_bound(t), over);

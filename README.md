@@ -204,6 +204,19 @@ a test, a probe, or a review of the design or of its tests.
   and the test's check fails. The specification's bound covers only a debt
   at the urgency level with no tREFI charge in the wait, and not a write
   batch, REFab urgency or a refresh backlog.
+- `checker_starve_refpb_large` fails (marked xfail). It runs a row-hit
+  stream with a 4-line conflicting read every 300 cycles under urgent REFpb
+  at tREFI 1,500 CK in the large build, where one tREFI charge can add
+  R = 873 cycles and 3R is longer than tREFI, so the specification states no
+  wait bound and the test's check cannot run. The queue checker is silent
+  there, and the reads wait up to about 1,540 cycles from AR to the last beat.
+  `checker_starve_refpb_small` checks the same stimulus against W_REFI.
+- The `checker_timing_*` runs check their random traffic only through the
+  queue checker, the channel model and the reference model. The testbench
+  compares single reads after the traffic with the wait bound, because write
+  batches and the other queue's work are outside it. The timing sets keep
+  tRRD at 8 CK or less and, but for the `rc` shape, tRC within 10 CK of
+  tRAS plus tRP.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
