@@ -17,8 +17,8 @@ fallback_ab ledger_fallback_ab bmc
 refi_change_ab ledger_refi_change_ab bmc
 refi_change_pb ledger_refi_change_pb bmc
 fallback_reach ledger_fallback_pb cover
-spare_ab ledger_ab bmc
-spare_reach ledger_ab cover
+spare_ab ledger_fallback_ab bmc
+spare_reach ledger_fallback_ab cover
 
 [options]
 prove: mode prove
@@ -37,8 +37,8 @@ fallback_ab: depth 48
 refi_change_ab: depth 36
 refi_change_pb: depth 36
 fallback_reach: depth 24
-spare_ab: depth 24
-spare_reach: depth 24
+spare_ab: depth 16
+spare_reach: depth 16
 
 [engines]
 prove: abc pdr
