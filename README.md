@@ -138,7 +138,7 @@ into shared functions of the AXI package.
 | equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | `chw_csr` and `chw_rdp` c85accb, `chw_recfg` 4cdc96b, the other units and the whole small build 05ebae8 |
 | gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` passes with no channel model violation and 438,700 bytes compared, and `tb_xstart` passes; on 05ebae8 `random`, `refresh_modes` and `pwr_self_refresh` passed with the same counts as in RTL | `make gatelevel` | c85accb, 05ebae8 |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
-| read wait behind a row-hit stream under urgent REFpb | the specification's bound (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
+| read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
