@@ -211,9 +211,11 @@ a test, a probe, or a review of the design or of its tests.
   soon after initialization (cycle 314 in `top_refi_least_*`) then charges
   the model at the commit but not the controller, which stays one charge
   behind. In REFab mode at URGENT 8 the model reports 9 postponed as soon as
-  the controller's debt reaches 8, so `top_refi_least_refab_small` and
-  `_large` fail at every tREFI tried (486 to 560 CK) while the controller's
-  own debt never passes 8. At URGENT 7, and in REFpb mode, where the
+  the controller's debt reaches 8, so `top_refi_least_refab_small`,
+  `top_refi_least_writes_small` and `top_refi_least_refab_large` fail
+  (marked xfail) at every tREFI tried (486 to 560 CK), each violation
+  falling on a charge of the model, while the controller's own debt never
+  passes 8. At URGENT 7, and in REFpb mode, where the
   fallback pays at 7, the runs pass. Which origin matches the device is not
   settled.
 - Requests progress at every tREFI of at least the REFab latency (536 CK
