@@ -964,6 +964,30 @@ run again. The new tasks took:
      - all three covers reached (steps 16, 18, 18)
      - 35s
 
+Two more tasks check the spare time of all-bank holds. All refresh and
+slot-packing tasks were run with ``scripts/formal.sh``, four in parallel on
+a machine at a load of about 11 on 8 cores, and passed except the first form
+of ``refresh_spare_ab``. It started from reset, where the first hold comes
+at step 13, and ran out of its processor limit at depth 14. It now starts
+from the fallback preload, and the two tasks in their final form were run
+alone with sby:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Result
+     - Processor time
+   * - ``refresh_spare_ab``
+     - bounded to depth 16
+     - pass
+     - 110s
+   * - ``refresh_spare_reach``
+     - cover, depth 16
+     - spared bank reached at step 5
+     - 3s
+
 Each property is written twice in its ``*_props.sv`` module: once as a
 one-expression assertion for the proof, and once as concurrent SVA under
 the other branch of ``ifdef FORMAL``. The ``*_props_bind.sv`` files bind the
