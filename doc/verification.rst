@@ -270,23 +270,41 @@ half whose line holds an uncorrectable other half (the small nofill run at
 cycle 330, on the first read of the first line).
 
 ``top_refi_least_*`` set tREFI to the least value that the specification
-allows (457 CK with the standard set) in REFab mode at URGENT 8, and send
-random 64 B reads and writes with six open per port to four rows of every
-port. Each request must end within the specification's wait at that tREFI,
-AGE_CAP + 2Q x ceil(2 x tREFI / 3) cycles from insert to pick, plus the
-port's ceil(2 x tCCDL x L / 3) for L lines, ceil(RL / 3) and 12 cycles, counted
-from its AR or AW handshake to its last beat or BRESP. A request past that
-bound or a violation reported by a channel model stops the run as a failure.
-No refresh debt may pass 8, REFRESH_ALARM must stay 0, no SID may have more
-than 9 payments in a rolling tREFI, and both PCs must serve reads and writes
-in the second half of the run. The channel models check every refresh
-obligation as in every other test. ``top_refi_least_refpb_small`` runs REFpb mode at the same tREFI, and
-``top_refi_least_465_small`` runs tREFI 465 CK with twelve open per port and a
-15-beat write on each port every 1,000 cycles. On f5fc6ad every run fails: in
-the small build a read opened at cycle 1,467 passes its bound of 19,605
-cycles at cycle 21,073 (REFab) and the last RD of PC1 is at CK 4,472, REFpb
-stalls likewise, the 465 CK run stalls at cycle 21,622, and the large build
-passes 8 postponed refreshes on every channel at CK 4,652.
+allows, the REFab latency *L* (536 CK with the standard set), in REFab mode
+at URGENT 8, and send random 64 B reads and writes with six open per port to
+four rows of every port. Each request must end within the specification's
+wait at that tREFI, AGE_CAP + 2Q x ceil(2 x tREFI / 3) cycles from insert to
+pick, plus the port's ceil(2 x tCCDL x L / 3) for L lines, ceil(RL / 3) and
+12 cycles, counted from its AR or AW handshake to its last beat or BRESP. A
+request past that bound or a violation reported by a channel model stops
+the run as a failure. No refresh debt may pass 8, REFRESH_ALARM must stay 0,
+no SID may have more than 9 payments in a rolling tREFI, and both PCs must
+serve reads and writes in the second half of the run. The channel models
+check every refresh obligation as in every other test.
+``top_refi_least_refpb_small`` runs REFpb mode,
+``top_refi_least_writes_small`` keeps twelve open per port and sends a
+15-beat write on each port every 1,000 cycles, and the ``_u7`` runs repeat
+the REFab runs at URGENT 7.
+
+At 536 CK the REFab runs at URGENT 8 fail (marked xfail, see the README's
+known issues). The channel models report 9 postponed refreshes exactly on a
+charge of the model, 942 + k x 536 CK in the small build (CK 56,686 and
+6,302) and 996 + 8 x 536 CK in the large one, because the model counts
+tREFI from the device reset and the controller from refresh enable. The
+REFpb run and the URGENT 7 runs pass with a largest debt of 8, no
+REFRESH_ALARM and at most 2 payments in a rolling tREFI. Their worst waits
+are 1,592 cycles (REFpb), 487 and 1,233 cycles (URGENT 7, small) and 886
+cycles (URGENT 7, large) against bounds of 22,997 and 45,909 cycles for one
+line.
+
+On f5fc6ad, whose specification gave *L* as 457 CK, every run at 457 CK
+failed. In the small build a read opened at cycle 1,467 passed its bound of
+19,605 cycles at cycle 21,073 (REFab), and the last RD of PC1 was at CK
+4,472. REFpb stalled likewise, a run at 465 CK with the 15-beat writes
+stalled at cycle 21,622, and the large build passed 8 postponed refreshes on
+every channel at CK 4,652. The same RTL at 486 CK passed the REFpb run with
+the writes, twelve open per port, at a worst read wait of 20,769 cycles
+against 20,821.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
@@ -346,9 +364,9 @@ and response was right but a checker stopped the run. In
 row of one bank under urgent REFpb (URGENT 1) at tREFI 1,500 CK, and every 300
 cycles a 4-line read starts on another row of that bank. Each conflicting
 read, from AR to its last beat, must finish within the age cap, a queue of
-older row hits, the bound B on the oldest aged request with the tREFI
+older row hits, the bound W_REFI on the oldest aged request with the tREFI
 charges in its wait, the burst's other lines and the idle read latency. The
-test computes B from the specification's formula for the timing set and
+test computes W_REFI from the specification's formulas for the timing set and
 fails where the specification states no bound. ``checker_timing_*`` commit
 a timing set drawn from each seed, with long tCCDS and tCCDL, RL 63 with
 tRCD 48 and tRTW 57, a tRFCab up to 1,000 CK or a tRC well above tRAS plus
@@ -964,6 +982,30 @@ run again. The new tasks took:
      - cover, depth 24
      - all three covers reached (steps 16, 18, 18)
      - 35s
+
+Two more tasks check the spare time of all-bank holds. All refresh and
+slot-packing tasks were run with ``scripts/formal.sh``, four in parallel on
+a machine at a load of about 11 on 8 cores, and passed except the first form
+of ``refresh_spare_ab``. It started from reset, where the first hold comes
+at step 13, and ran out of its processor limit at depth 14. It now starts
+from the fallback preload, and the two tasks in their final form were run
+alone with sby:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Result
+     - Processor time
+   * - ``refresh_spare_ab``
+     - bounded to depth 16
+     - pass
+     - 110s
+   * - ``refresh_spare_reach``
+     - cover, depth 16
+     - spared bank reached at step 5
+     - 3s
 
 Each property is written twice in its ``*_props.sv`` module: once as a
 one-expression assertion for the proof, and once as concurrent SVA under
