@@ -58,12 +58,17 @@ Reference model (``dv/tb``)
    Keeps the reference memory of each port and the outstanding transactions.
    A read must return, byte by byte, a value that some write allowed by the
    ordering rules of :doc:`interface` could have left; a read after the BRESP
-   of a write must see that write or newer. It also predicts exclusive
-   outcomes, DECERR, SLVERR with RUSER, and per-ID order. Poison is kept
-   per 32 B burst, and a read beat must be poisoned exactly when a burst
-   that its bytes come from is uncorrectable, so a beat of 32 B or less
-   answers by its own half alone. Its exclusive
-   rules cover every burst shape. The tests ``top_exclusive_fixed_small``,
+   of a write must see that write or newer. Every read beat is a line request,
+   so its bytes must also agree on one place in the line's write order, where
+   each beat of a write is a step of its own. The beats of a port must take
+   rising places in insertion order (AR order, then beat order), checked both
+   ways as each beat is compared. Exclusive writes, writes cut by a reset and
+   writes that may answer SLVERR can be seen but are never required. It also
+   predicts exclusive outcomes, DECERR, SLVERR with RUSER, and per-ID order.
+   Poison is kept per 32 B burst, and a read beat must be poisoned exactly
+   when a burst that its bytes come from is uncorrectable, so a beat of 32 B
+   or less answers by its own half alone. Its exclusive rules cover every
+   burst shape. The tests ``top_exclusive_fixed_small``,
    ``top_exclusive_wrap_small``, ``top_exclusive_narrow_small``,
    ``top_exclusive_length_small``, ``top_exclusive_partial_small`` and
    ``top_exclusive_failed_small`` drive one shape or outcome each. An exclusive read accepted while an
@@ -87,7 +92,10 @@ Ordering models (``dv/murphi``, ``make model``)
    the RAW stall, the compare that does not see the same-cycle pick, and a
    write picked in its own insert cycle. These became the findings M1 and M2
    of :doc:`design_review` and the tests ``txq_merge_race_*`` and
-   ``txq_rmw_*``.
+   ``txq_rmw_*``. Neither model has a second read of the line, the read
+   queue's pick or the column issue window, so the order of the reads of a
+   line and a write between the two bursts of a read are checked only in
+   simulation, by the queue's order checker and ``txq_line_order_*``.
 
 Test levels
 -----------
@@ -106,7 +114,7 @@ Test levels
      - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, beats poisoned only by their own halves, initialization fill, reset in traffic, random traffic
    * - ``txq.list``
      - ``chw_txq``
-     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reset
+     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reads and a write of one line behind a full window in both batches, reset
    * - ``cmd.list``
      - ``chw_slot_pack`` with two ``chw_bank_timer``
      - the rounding corner cases, tFAW, every Table 32 pairing, tRREFD across PCs, REF beside a column command, MRS spacing, power commands, throughput, random sources; also run into the channel model
@@ -121,7 +129,7 @@ Test levels
      - every register against the C header, PSLVERR, write-one-to-clear, interrupt, error logs, illegal configuration, reset in an access
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
-     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, an APB write on each of the first edges after the reset release, poison per 32 B burst with and without the fill, and traffic at the least tREFI
+     - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, an APB write on each of the first edges after the reset release, poison per 32 B burst with and without the fill, traffic at the least tREFI, and reads of one line behind a full issue window with writes racing them
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, DESKEW_LENGTH and DESKEW_GAP written during a sweep, zero steps, requests at initialization, interlocks with updates and with power entries that training work reaches a cycle late, reset
@@ -262,23 +270,41 @@ half whose line holds an uncorrectable other half (the small nofill run at
 cycle 330, on the first read of the first line).
 
 ``top_refi_least_*`` set tREFI to the least value that the specification
-allows (457 CK with the standard set) in REFab mode at URGENT 8, and send
-random 64 B reads and writes with six open per port to four rows of every
-port. Each request must end within the specification's wait at that tREFI,
-AGE_CAP + 2Q x ceil(2 x tREFI / 3) cycles from insert to pick, plus the
-port's ceil(2 x tCCDL x L / 3) for L lines, ceil(RL / 3) and 12 cycles, counted
-from its AR or AW handshake to its last beat or BRESP. A request past that
-bound or a violation reported by a channel model stops the run as a failure.
-No refresh debt may pass 8, REFRESH_ALARM must stay 0, no SID may have more
-than 9 payments in a rolling tREFI, and both PCs must serve reads and writes
-in the second half of the run. The channel models check every refresh
-obligation as in every other test. ``top_refi_least_refpb_small`` runs REFpb mode at the same tREFI, and
-``top_refi_least_465_small`` runs tREFI 465 CK with twelve open per port and a
-15-beat write on each port every 1,000 cycles. On f5fc6ad every run fails: in
-the small build a read opened at cycle 1,467 passes its bound of 19,605
-cycles at cycle 21,073 (REFab) and the last RD of PC1 is at CK 4,472, REFpb
-stalls likewise, the 465 CK run stalls at cycle 21,622, and the large build
-passes 8 postponed refreshes on every channel at CK 4,652.
+allows, the REFab latency *L* (536 CK with the standard set), in REFab mode
+at URGENT 8, and send random 64 B reads and writes with six open per port to
+four rows of every port. Each request must end within the specification's
+wait at that tREFI, AGE_CAP + 2Q x ceil(2 x tREFI / 3) cycles from insert to
+pick, plus the port's ceil(2 x tCCDL x L / 3) for L lines, ceil(RL / 3) and
+12 cycles, counted from its AR or AW handshake to its last beat or BRESP. A
+request past that bound or a violation reported by a channel model stops
+the run as a failure. No refresh debt may pass 8, REFRESH_ALARM must stay 0,
+no SID may have more than 9 payments in a rolling tREFI, and both PCs must
+serve reads and writes in the second half of the run. The channel models
+check every refresh obligation as in every other test.
+``top_refi_least_refpb_small`` runs REFpb mode,
+``top_refi_least_writes_small`` keeps twelve open per port and sends a
+15-beat write on each port every 1,000 cycles, and the ``_u7`` runs repeat
+the REFab runs at URGENT 7.
+
+At 536 CK the REFab runs at URGENT 8 fail (marked xfail, see the README's
+known issues). The channel models report 9 postponed refreshes exactly on a
+charge of the model, 942 + k x 536 CK in the small build (CK 56,686 and
+6,302) and 996 + 8 x 536 CK in the large one, because the model counts
+tREFI from the device reset and the controller from refresh enable. The
+REFpb run and the URGENT 7 runs pass with a largest debt of 8, no
+REFRESH_ALARM and at most 2 payments in a rolling tREFI. Their worst waits
+are 1,592 cycles (REFpb), 487 and 1,233 cycles (URGENT 7, small) and 886
+cycles (URGENT 7, large) against bounds of 22,997 and 45,909 cycles for one
+line.
+
+On f5fc6ad, whose specification gave *L* as 457 CK, every run at 457 CK
+failed. In the small build a read opened at cycle 1,467 passed its bound of
+19,605 cycles at cycle 21,073 (REFab), and the last RD of PC1 was at CK
+4,472. REFpb stalled likewise, a run at 465 CK with the 15-beat writes
+stalled at cycle 21,622, and the large build passed 8 postponed refreshes on
+every channel at CK 4,652. The same RTL at 486 CK passed the REFpb run with
+the writes, twelve open per port, at a worst read wait of 20,769 cycles
+against 20,821.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
@@ -315,6 +341,17 @@ With WR_HIGH 1 and WR_LOW 0 programmed, the hold test saw 24 WR in the hold
 and failed. The stop test fails on the design (see the README's known
 issues).
 
+The ``top_line_order_*`` tests race writes against reads of one line. In
+``same_id_small``, ``ids_small`` and ``fixed_read_large`` two reads of a line
+(an INCR and a WRAP of one ID, INCRs of IDs 4 and 2, or the beats of one FIXED
+read) wait behind an issue window that four reads fill while they wait
+tRCDRD at 48 CK, and a narrow, FIXED or whole-line write of the line follows
+with WR_HIGH at 1. ``split_small`` runs RL 8, WL 8, tRTW 3 and tRCDRD 36 or
+48 with a whole-line write 0 to 23 cycles behind a 64 B read of a row not
+open. ``random_small`` sends random reads of 16 IDs over four lines per port
+with 30% writes and backpressure. On revision f5fc6ad all five failed at the
+reference model's order or one-place check, and on 6a9e4bf all five passed.
+
 ``top_long_burst_small`` sends INCR writes and reads of 65 to 256 beats, both
 ends included, with random sizes that keep each burst inside its 4 KB page and
 with backpressure on every channel. Every page is then read back as one burst
@@ -327,9 +364,9 @@ and response was right but a checker stopped the run. In
 row of one bank under urgent REFpb (URGENT 1) at tREFI 1,500 CK, and every 300
 cycles a 4-line read starts on another row of that bank. Each conflicting
 read, from AR to its last beat, must finish within the age cap, a queue of
-older row hits, the bound B on the oldest aged request with the tREFI
+older row hits, the bound W_REFI on the oldest aged request with the tREFI
 charges in its wait, the burst's other lines and the idle read latency. The
-test computes B from the specification's formula for the timing set and
+test computes W_REFI from the specification's formulas for the timing set and
 fails where the specification states no bound. ``checker_timing_*`` commit
 a timing set drawn from each seed, with long tCCDS and tCCDL, RL 63 with
 tRCD 48 and tRTW 57, a tRFCab up to 1,000 CK or a tRC well above tRAS plus
@@ -945,6 +982,30 @@ run again. The new tasks took:
      - cover, depth 24
      - all three covers reached (steps 16, 18, 18)
      - 35s
+
+Two more tasks check the spare time of all-bank holds. All refresh and
+slot-packing tasks were run with ``scripts/formal.sh``, four in parallel on
+a machine at a load of about 11 on 8 cores, and passed except the first form
+of ``refresh_spare_ab``. It started from reset, where the first hold comes
+at step 13, and ran out of its processor limit at depth 14. It now starts
+from the fallback preload, and the two tasks in their final form were run
+alone with sby:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Result
+     - Processor time
+   * - ``refresh_spare_ab``
+     - bounded to depth 16
+     - pass
+     - 110s
+   * - ``refresh_spare_reach``
+     - cover, depth 16
+     - spared bank reached at step 5
+     - 3s
 
 Each property is written twice in its ``*_props.sv`` module: once as a
 one-expression assertion for the proof, and once as concurrent SVA under

@@ -137,7 +137,7 @@ into shared functions of the AXI package.
 | equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | `chw_csr` and `chw_rdp` c85accb, `chw_recfg` 4cdc96b, the other units and the whole small build 05ebae8 |
 | gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` passes with no channel model violation and 438,700 bytes compared, and `tb_xstart` passes; on 05ebae8 `random`, `refresh_modes` and `pwr_self_refresh` passed with the same counts as in RTL | `make gatelevel` | c85accb, 05ebae8 |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
-| read wait behind a row-hit stream under urgent REFpb | the specification's bound (813 cycles large, 386 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
+| read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
@@ -200,9 +200,45 @@ a test, a probe, or a review of the design or of its tests.
   in the large build the urgent REFpb rounds of one tREFI charge take about
   767 cycles, longer than tREFI itself (500 cycles), so the scheduling and
   refresh rules give no bound on a read that conflicts with a row-hit stream,
-  and the test's check fails. The specification's bound covers only a debt
-  at the urgency level with no tREFI charge in the wait, and not a write
-  batch, REFab urgency or a refresh backlog.
+  and the test's check fails. No wait bound is stated wherever 3R reaches
+  tREFI (see the specification's W_REFI), and the queue checker is silent
+  there. W_REFI also leaves out a SID that owes more than one round above
+  the urgency level when a wait begins, which a training window or an update
+  that delays refresh can cause; the checker still counts such waits.
+- The channel model's tREFI count starts at the device reset and the
+  controller's when refresh is enabled after initialization. A tREFI cut
+  soon after initialization (cycle 314 in `top_refi_least_*`) then charges
+  the model at the commit but not the controller, which stays one charge
+  behind. In REFab mode at URGENT 8 the model reports 9 postponed as soon as
+  the controller's debt reaches 8, so `top_refi_least_refab_small`,
+  `top_refi_least_writes_small` and `top_refi_least_refab_large` fail
+  (marked xfail) at every tREFI tried (486 to 560 CK), each violation
+  falling on a charge of the model, while the controller's own debt never
+  passes 8. At URGENT 7, and in REFpb mode, where the
+  fallback pays at 7, the runs pass. Which origin matches the device is not
+  settled.
+- Requests progress at every tREFI of at least the REFab latency (536 CK
+  with the standard set) only because an all-bank hold spares an unused row
+  for max(tRCDRD, tRCDWR) + 24 CK. The 24 CK margin is reasoned, not
+  derived: a request that is not picked within it (behind a full window at a
+  long tCCDL, or waiting for a write batch) loses its row unused. The stated
+  longest wait at that tREFI assumes the queue serves aged lines oldest
+  first, and is loose (22,976 cycles in the small build). The refresh proofs
+  check the spare rule only in REFab mode, with no column commands and a
+  margin scaled to 3 CK.
+- `checker_starve_refpb_large` fails (marked xfail). It runs a row-hit
+  stream with a 4-line conflicting read every 300 cycles under urgent REFpb
+  at tREFI 1,500 CK in the large build, where one tREFI charge can add
+  R = 873 cycles and 3R is longer than tREFI, so the specification states no
+  wait bound and the test's check cannot run. The queue checker is silent
+  there, and the reads wait up to about 1,540 cycles from AR to the last beat.
+  `checker_starve_refpb_small` checks the same stimulus against W_REFI.
+- The `checker_timing_*` runs check their random traffic only through the
+  queue checker, the channel model and the reference model. The testbench
+  compares single reads after the traffic with the wait bound, because write
+  batches and the other queue's work are outside it. The timing sets keep
+  tRRD at 8 CK or less and, but for the `rc` shape, tRC within 10 CK of
+  tRAS plus tRP.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
@@ -250,7 +286,7 @@ a test, a probe, or a review of the design or of its tests.
   every bank's idle mask instead, which is now registered a cycle ahead, and
   the grant meets by 5.5 ps at two SID bits (2.7 ps for speed).
 - The refresh limits are guaranteed only for a tREFI of at least the REFab
-  latency that the specification gives (457 CK with the standard set) and
+  latency that the specification gives (536 CK with the standard set) and
   for updates whose sequence after the idle report is shorter than one
   tREFI. The registers accept a shorter tREFI, and REFRESH_ALARM is then
   the only report of a limit passed. The fallback and tREFI-change proofs
@@ -324,6 +360,25 @@ a test, a probe, or a review of the design or of its tests.
 - The testbench's `wait_status` counts 18 cycles for each STATUS poll,
   which takes 19, so the time limits of the waits that use it are about 5%
   longer than they read.
+- Requests of one line go through the queue and the issue window one at a
+  time: a read of a line is picked no earlier than the cycle after the
+  older read of its line, and it is offered to the command packer only once
+  that read's last burst is granted. By reasoning, not measured, the beats
+  of a narrow or FIXED read of one line therefore issue at about one per
+  three cycles. The sequential and random 64 B throughput runs did not move.
+- The line compare that keeps a pick of a line still in the issue window out
+  of the candidate registers, and the read queue's compare for the bypass,
+  sit on the path from the read insert port to the window's candidates. In
+  synthesis of `chw_txq` alone that path went from 40 ps to 36 ps of slack.
+  The builds were not synthesized again.
+- The reference model checks the order of one line's reads against each
+  other and that each read beat holds the line at one place in its write
+  order, but not the place of a read against the writes inserted just before
+  or after it. The testbench cannot see the insert cycles, so a read that
+  races a write may return the old or the new line, also where the insert
+  order would name one. Exclusive writes and writes that may answer SLVERR
+  are never required of a read, and a byte value that two versions share
+  widens the place a beat can have.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
