@@ -2606,16 +2606,16 @@ with two of each, and four threads for its equivalence check.
      - Layout wall time
      - Target
    * - ``chw_refresh`` (``SID_BITS=0``)
-     - 05ebae8
-     - 8,494, 9,708
-     - 111.7
-     - 62.5
-     - 303.4
-     - 15.9
-     - 113 to 128, 60 to 70
+     - 7665a71
+     - 8,707, 10,069
+     - 121.4
+     - 57.1
+     - 311.2
+     - 14.4
+     - 109 to 121, 59 to 68
      - 0, 0
      - pass
-     - 2:27
+     - 0:26
      - ``pnr-chw_refresh``
    * - ``chw_recfg`` (``NUM_CHANNELS=1``)
      - 4cdc96b
@@ -2750,16 +2750,16 @@ with two of each, and four threads for its equivalence check.
      - 6:38
      - ``pnr-large-chw_slot_pack``
    * - ``chw_refresh`` (``SID_BITS=2``)
-     - 05ebae8
-     - 28,167, 32,051
-     - 116.7
-     - 65.0
-     - 317.1
-     - 19.9
-     - 182 to 200, 98 to 110
+     - 7665a71
+     - 28,831, 32,781
+     - 116.4
+     - 60.8
+     - 323.1
+     - 18.2
+     - 170 to 186, 95 to 107
      - 0, 0
      - pass
-     - 2:27
+     - 1:10
      - ``pnr-large-chw_refresh``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
      - 5a64176
