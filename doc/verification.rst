@@ -2702,16 +2702,16 @@ with two of each, and four threads for its equivalence check.
      - 0:35
      - ``pnr-chw_train``
    * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 05ebae8
-     - 102,236, 118,323
-     - 107.7
-     - 53.8
-     - 678.2
-     - 13.4
-     - 240 to 273, 140 to 159
+     - 7665a71
+     - 108,518, 125,876
+     - 129.7
+     - 57.3
+     - 678.5
+     - 15.1
+     - 302 to 330, 166 to 187
      - 0, 0
      - pass
-     - 17:19
+     - 5:45
      - ``pnr-chw_txq``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
      - 5a64176
