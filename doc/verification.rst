@@ -2726,16 +2726,16 @@ with two of each, and four threads for its equivalence check.
      - 3:12
      - ``pnr-chw_axi_port``
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - 05ebae8
-     - 239,012, 289,193
-     - 54.5
-     - 56.1
-     - 625.4
-     - 14.8
-     - 369 to 411, 216 to 253
+     - 7665a71
+     - 250,107, 303,260
+     - 60.2
+     - 53.6
+     - 610.3
+     - 13.5
+     - 311 to 347, 179 to 213
      - 0, 0
      - pass
-     - 54:27
+     - 11:36
      - ``pnr-large-chw_txq``
    * - ``chw_slot_pack`` (``SID_BITS=2``)
      - 5b869c3
@@ -2841,20 +2841,19 @@ build's, see the example above, and 44.8 ps at the large build's). The
 smallest hold margin at BC is 10.9 ps, in ``chw_train``, whose two layouts
 gave the same routed netlist.
 
-``chw_txq`` at the large build's parameters now meets as well, where its
-layout of revision c416e81 missed setup at WC by 113.3 ps. Synthesis gave
-239,012 cells, 18,187 of them registers. Once the clock tree was built, the
-worst setup slack at WC was -161.4 ps on 1,479 endpoints, and the timing
-repair of that stage brought it to +59.5 ps by resizing 53,518 cells, adding
-4,966 buffers and rebuilding 7,717 cones of logic. At sign-off the worst
-path runs from the bank timers' ready input ``pack_txq_ready[187]``, with its
-800 ps port budget, through 27 cells into ``u_page.hold_bank_q[0]``, and
-meets by 54.5 ps. The last two of those cells are buffers of the hold repair.
-The next endpoints are in the page window's ``u_window.cand_q`` (62.3 ps),
-``u_page.aged_bank_q[0]`` (67.2 ps) and the write queue's ``wait_valid_q``
-(69.9 ps). The layout peaked at 4,209 MB in detailed routing. Its routed
-netlist was proved equal to the RTL in about 16 minutes, although the repair
-had rebuilt so much of its logic.
+``chw_txq`` at the large build's parameters, with the line order of its
+requests, gave 250,107 cells in synthesis, 19,287 of them registers. Once
+the clock tree was built, the worst setup slack at WC was -197.3 ps on
+2,409 endpoints, and the timing repair of that stage met every endpoint by
+resizing 50,210 cells and adding 10,313 buffers. At sign-off the worst path
+runs from the AXI port's read line input ``axi_txq_rd_line[2]``, with its
+800 ps port budget, through 29 cells into the window's
+``u_window.slot_blocked_q[1]``, and meets by 60.2 ps. The last of those
+cells is a buffer of the hold repair. The next endpoints are
+``u_window.cand_q[77]`` (60.5 ps), ``u_window.slot_blocked_q[3]`` (64.9 ps)
+and the read queue's ``u_rdq.u_free.onehot_q[54]`` (65.5 ps). The layout
+peaked at 4,353 MB in detailed routing, and its routed netlist was proved
+equal to the RTL in 251 s.
 
 The layout of ``chw_slot_pack`` on revision 05ebae8 at the large build's
 parameters gave a routed netlist that its first check did not decide within
