@@ -2464,6 +2464,12 @@ processor times.
      - pass
      - 615 s
      - 4.2 GB
+   * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
+     - 7665a71
+     - two threads (``make pnr-large-chw_txq``)
+     - pass
+     - 251 s (423 s of processor time)
+     - 4.1 GB
    * - ``chw_hbmc``, whole small build, routed
      - 05ebae8
      - two threads (``make pnr-small-build``)
@@ -2541,13 +2547,14 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On the final RTL (revision c85accb) ``make gatelevel`` ran once with its own
-synthesis, which gave 477,706 cells (84,914 of them registers) and met the
-clock by 7 ps by its estimate of the layout. ``random`` passed with 12,346
-cycles, 438,700 bytes compared and no channel model violation, and
-``tb_xstart`` passed. The testbench of that revision also checks the ECC
-pins of every write burst against the code. On revision 4cdc96b the same
-run gave 480,659 cells, 3 ps and the same test results.
+On the final RTL (revision 7665a71) ``make gatelevel`` ran once with its own
+synthesis, which gave 489,212 cells (86,560 of them registers) and met the
+clock by 89 ps by its estimate of the layout. ``random`` passed with 12,138
+cycles, 438,700 bytes compared, the ECC pins of 4,923 write bursts checked
+against the code and no channel model violation, and ``tb_xstart`` passed.
+The whole target took 1 minute 49 s. On revision c85accb the same run gave
+477,706 cells, 7 ps and 12,346 cycles with the same bytes compared, and on
+4cdc96b 480,659 cells and 3 ps.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
@@ -2557,18 +2564,20 @@ carrying nonzero data and then wrong bytes, and ``tb_xstart`` passed.
 Results
 ~~~~~~~
 
-The four runs of ``chw_csr`` and ``chw_rdp`` used the RTL of revision
-c85accb, the last commit that changed the synthesized RTL, which counts both
-reports of a merged read event (design review row Z6) and gives every map
-check request its own reports (row R3-3). The two runs of ``chw_recfg`` used
-revision 4cdc96b, which fixed the register races of rows Z1, Z2, Z4, R3-1 and
-R3-2. The two runs of ``chw_slot_pack`` used revision 5b869c3, which has the RTL
-of c85accb and the minimum delays of the candidate inputs. The other runs
-used revision 05ebae8. Their units' files are the same
-in all these revisions, apart from three constants and the read event type
-added to the shared package, which those units do not use. All runs used the
-layout settings of this revision and its constraints, which differ from the
-earlier ones only on ports that ``chw_slot_pack`` alone has. Slacks
+The runs of ``chw_txq``, ``chw_refresh``, ``chw_rdp``, ``chw_axi_port``,
+``chw_train`` and ``chw_pwr`` used the final RTL of those units: revision
+5a64176 for the read data path and the AXI port (poison per 32 B burst),
+cac63db for training and power, and 7665a71 for the queue (line order) and
+refresh (spare time of all-bank holds). The two runs of ``chw_slot_pack``
+used revision 5b869c3, which gives its candidate inputs a minimum delay of
+0. Synthesis of that unit on 7665a71 gives the same netlists byte for byte.
+The two runs of ``chw_csr`` used revision c85accb, those of ``chw_recfg``
+4cdc96b and the run of ``chw_wdp`` 05ebae8. The files of these three units
+are the same on 7665a71, and none of them uses what the shared package has
+changed since. The runs on 05ebae8, 4cdc96b and c85accb used
+the constraints of their own revision, which differ from those of 5b869c3
+only on ports that ``chw_slot_pack`` alone has, and all runs used the same
+layout settings. Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
 the earliest and latest arrival of ``clk`` at a register, which is also the
@@ -2577,18 +2586,14 @@ tree, taps, ties and the buffers of timing repair. The wall time, in minutes
 and seconds, is the sum of the layout stages as ``scripts/layout_report.py``
 prints it, without synthesis or the equivalence check.
 
-The runs were made two at a time, each with two router threads, two
-synthesis threads and two threads for the equivalence check
-(``NUM_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2``). ``chw_txq`` at the large
-build's parameters ran beside the units of the small build, which ran one
-after another, and the other units at the large build's parameters followed
-two at a time. The machine was shared with other work, including the layout
-of the whole small build, so the wall times are only a rough guide.
-The four runs on c85accb were made side by side, each with three router
-threads, while a test run used the other cores. The two runs on 5b869c3 were
-made side by side while top-level tests used six cores, at the small build's
-parameters with one router and one synthesis thread and at the large build's
-with two of each, and four threads for its equivalence check.
+The runs were made two at a time while top-level tests used the other six
+cores, so the wall times are only a rough guide. ``chw_txq`` and
+``chw_slot_pack`` at the large build's parameters had two router threads and
+two synthesis threads (``NUM_CORES=2 SYNTH_THREADS=2``), and every other run
+one of each. Every equivalence check had two threads, but ``chw_slot_pack``
+at the large build's parameters had four. The runs on 05ebae8 were made two
+at a time with two threads of each kind, and those on 4cdc96b and c85accb
+side by side with three router threads.
 
 .. list-table::
    :header-rows: 1
@@ -2870,7 +2875,7 @@ is that of c85accb. Synthesis gave the same cell counts as before, and the BC ho
 12.7 ps and 11.9 ps at the small and large build's parameters, against
 13.7 ps and 13.0 ps before.
 
-The whole small build was laid out once more on the final RTL, with three
+The whole small build was laid out once more on revision 05ebae8, with three
 router threads and three synthesis threads, beside the unit runs. Synthesis
 gave 472,773 cells, 84,160 of them registers, and met the clock by 3 ps by its
 estimate of the layout. The layout meets every check, with 17.8 ps of setup
@@ -2890,7 +2895,8 @@ The SVA forms of the proof properties run in every top-level test, because
 in the unit testbenches of other units.
 
 The large build has not been laid out whole, so the crossings between its
-units are timed only in the unit layouts. The routed netlist of the whole
+units are timed only in the unit layouts. The whole small build was last
+laid out on revision 05ebae8, not on the final RTL. The routed netlist of the whole
 small build has not been proved equal to its RTL (see Equivalence). None of
 the routed netlists has been simulated, and no simulation used delays from
 the layout.
