@@ -1257,15 +1257,16 @@ budgets of the specification's table of combinational crossings:
 
 The output delays are the period less the uncertainty less the time by which
 the port must be valid, and the outputs keep the common 50 ps minimum. The
-candidate inputs take a minimum of 0 instead, because the flip-flop that
-drives them in the constraints already gives their earliest arrival (its
-clock-to-Q), and 50 ps on top of it would be outside delay that the source
-does not have. The specification gives the glue's select only its 80 ps at
-the slow corner and no least delay, so the two glue inputs take 0 as well.
-The port names are matched on the slot packer's side of each crossing only
-(candidates as inputs, grants as outputs), so the sources keep the common
-budgets on their own ports. No port of the whole build has one of these
-names, so its layout takes the common budgets on every port.
+candidate inputs take a minimum of 0 instead, because they leave their
+sources straight from registers, and 50 ps after the register would be
+outside delay that the source does not have. The timer leaves out the
+flip-flop's clock-to-Q (see Layout), which errs on the safe side at hold.
+The specification gives the glue's select only its 80 ps at the slow corner
+and no least delay, so the two glue inputs take 0 as well. The port names
+are matched on the slot packer's side of each crossing only (candidates as
+inputs, grants as outputs), so the sources keep the common budgets on their
+own ports. No port of the whole build has one of these names, so its layout
+takes the common budgets on every port.
 
 Runs of this release
 ~~~~~~~~~~~~~~~~~~~~
