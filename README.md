@@ -179,6 +179,15 @@ a test, a probe, or a review of the design or of its tests.
   800 ps input budget, while the specification's table of combinational
   crossings has the grants arrive by 1300 ps, so their paths from a grant to
   a register are not timed at the specification's budget.
+- The slot packer's register-fed candidate inputs take a maximum input delay
+  of 0 ps, and the glue inputs 80 ps, with a flop as driving cell, but the
+  router's timer counts only the load-dependent part of the driving cell's
+  delay, so the clock-to-Q of that flop (about 61 to 69 ps at WC) is left
+  out of their setup checks. The layouts of `chw_slot_pack` have 78.6 ps
+  (register-fed) and 72.9 ps (glue) of WC setup slack on paths from these
+  inputs at the large build's parameters, and 143.9 and 124.7 ps at the
+  small build's, so counting the clock-to-Q would leave about 10 and 4 ps
+  in the large one. The constraints were not changed.
 - During the layout steps the port clock has one latency over both corners,
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
@@ -216,7 +225,10 @@ a test, a probe, or a review of the design or of its tests.
   falling on a charge of the model, while the controller's own debt never
   passes 8. At URGENT 7, and in REFpb mode, where the
   fallback pays at 7, the runs pass. Which origin matches the device is not
-  settled.
+  settled. In a probe outside the lists, the three runs with the model's
+  flags left to the end of the run served every request within the
+  specification's bound, and the only errors were the model's 10, 111 and
+  148 flags of 9 postponed.
 - Requests progress at every tREFI of at least the REFab latency (536 CK
   with the standard set) only because an all-bank hold spares an unused row
   for max(tRCDRD, tRCDWR) + 24 CK. The 24 CK margin is reasoned, not
