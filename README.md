@@ -5,13 +5,18 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-This is release 1.0, on revision c85accb of the RTL. Every feature of the
+This is release 1.1, on revision 8cce741 of the RTL. Every feature of the
 requirements is built, and each target that `make pnr` runs has passed on
-this RTL: the layouts and equivalence checks of `chw_csr` and `chw_rdp` were
-run on c85accb, those of `chw_recfg` on 4cdc96b, and those of the other
-units on 05ebae8, whose files for them are the same. The known issues below
-list the targets that are missed. None of them is a data corruption or a hang while the device and the
-PHY work within their rules (row Z5 of the design review needs a PHY fault).
+this RTL but the equivalence check of the whole small build's layout (see the
+known issues). The units that changed since release 1.0 (`chw_txq`,
+`chw_refresh`, `chw_rdp`, `chw_axi_port`, `chw_train` and `chw_pwr`) were
+laid out and proved on the RTL of 8cce741, and `chw_slot_pack` on its
+unchanged RTL with the constraints of this release. The layouts of
+`chw_csr` (c85accb), `chw_recfg` (4cdc96b) and `chw_wdp` (05ebae8) stand,
+because their files are the same. The known issues below list the targets
+that are missed. None of them is a data corruption or a hang while the device
+and the PHY work within their rules (row Z5 of the design review needs a PHY
+fault).
 
 Each AXI burst is split into line requests, one per beat, queued per PC and
 scheduled first-ready first-come onto the row and column slots that the two PCs
@@ -62,7 +67,7 @@ and the reference model every response in all of them. A test name ending in
 | --- | --- | --- |
 | AXI4 slave per PC: INCR, WRAP and FIXED bursts, narrow sizes and strobes, W ahead of or behind AW, one line request per beat, so a burst of whole 64 B beats is one request per line and each beat of a narrow or FIXED burst is a request of its own | `chw_axi_port` (`chw_axi_wr`, `chw_axi_rd_split`, `chw_axi_burst_split`) | `top_random_*`, `top_ordering_*` |
 | Whole read bursts in order per ID through a reorder buffer of one row per queue entry | `chw_axi_rd`, `chw_axi_id_chain` | `top_random_*`, `top_stream_rl16_*` |
-| Read-after-write to one address and merged write-after-write | `chw_txq` (`chw_txq_wrq`, `chw_txq_rdq`), `chw_axi_wbuf` | `top_ordering_*` |
+| Read-after-write to one address and merged write-after-write, and the requests of one line performed in insertion order | `chw_txq` (`chw_txq_wrq`, `chw_txq_rdq`, `chw_txq_window`), `chw_axi_wbuf` | `top_ordering_*`, `top_line_order_*` |
 | Partial writes by read-modify-write that never store poison, and an optional fill of the configured capacity at initialization | `chw_txq`, `chw_axi_wbuf`, `chw_recfg_lane` | `top_rmw_fill_*`, `top_rmw_nofill_*`, `top_poison_partial_*` |
 | Exclusive monitor of eight reservations, ordered at insertion into the queue | `chw_excl_monitor` | `top_exclusive_*` |
 | DECERR beyond the configured capacity and on the reserved training row | `chw_addr_map`, `chw_axi_port` | `top_random_*`, `top_apb_*`, `top_train_reserved_row_*` |
@@ -71,19 +76,19 @@ and the reference model every response in all of them. A test name ending in
 | Timers in half-CK units with the rounding of tRAS, tRTP, tWR and tRP, a rolling tFAW window, tRREFD across PCs | `chw_bank_timer`, `chw_chan_timer`, `chw_cmd_timer_table` | `top_timing_tras_trp_*`, `top_timing_twr_trp_*`, `top_timing_tfaw_*` |
 | Auto-precharge starting RTP after RD, or WL+2+WR after WR | `chw_bank_timer` | `top_grant_ap_reopen_*` |
 | Programmable timing sets | `chw_csr`, `chw_cmd_timer_table` | `sched_slow_set1_*` to `sched_slow_set4_*` |
-| REFab and REFpb per SID, switchable mid-round, at most 8 postponed and 9 in a rolling tREFI, every bank once per REFpb round, a round reset by REFab, live tREFI changes | `chw_refresh` (`chw_refresh_pc`, `chw_refresh_ledger`) | `top_refresh_modes_*`, `top_refresh_debt_*`, `sched_refresh_*`, `top_refi_change_*` |
+| REFab and REFpb per SID, switchable mid-round, at most 8 postponed and 9 in a rolling tREFI, every bank once per REFpb round, a round reset by REFab, live tREFI changes, requests served at the least tREFI | `chw_refresh` (`chw_refresh_pc`, `chw_refresh_ledger`) | `top_refresh_modes_*`, `top_refresh_debt_*`, `sched_refresh_*`, `top_refi_change_*`, `top_refi_least_refpb_small`, `top_refi_least_u7_*` |
 | RAA counter per bank, ACT held at RAAMMT, RFM only where Table 37 says the device recognizes it, all four ARFM levels | `chw_refresh_raa`, `chw_refresh_pc` | `top_raa_rfm_*`, `top_grant_raammt_*`, `top_arfm_change_*` |
 | RAA relief by REFab on a device that ignores RFM, closing no row before its first column command | `chw_refresh_pc`, `chw_txq` | `top_relief_norfm_*`, `top_grant_raammt_norfm_rows_*`, `top_relief_batch_*` |
 | Initialization after the programmed power-up wait | `chw_recfg_lane` | `top_init_*`, `top_pwr_up_wait_*` |
 | Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set copied at the request, RL and WL switched at the commit and checked against the data paths' range, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
 | ARFM level change once RAA is zero everywhere, the same level on every channel, and a request during a change kept for the next | `chw_recfg_arfm` | `top_arfm_change_*`, `top_arfm_retarget_*` |
-| Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned, switched on or off per channel by an update | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`) | `top_ecc_pins_*`, `top_ecc_off_*`, `top_poison_partial_*`, `top_ecc_update_*`, `top_ecc_count_*` |
+| Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned per 32 B burst, switched on or off per channel by an update | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`), `chw_axi_rd` | `top_ecc_pins_*`, `top_ecc_off_*`, `top_poison_partial_*`, `top_burst_poison_*`, `top_ecc_update_*`, `top_ecc_count_*` |
 | Write DBIac with its own state, and read DBI decode that follows the device's state resets (MRS, write-to-read turnaround, SRX, RESET_n) | `chw_wdp`, `chw_rdp` | `top_turnaround_*`, `top_dbi_srx_*`, `top_points_dbi_reset_small`, `top_dbi_train_*` |
 | DPAR generated on writes and checked on reads, DERR logged | `chw_wdp`, `chw_rdp`, `chw_csr` | `top_dpar_dbi_*`, `top_points_dpar_write_small` |
 | APB4 registers with one wait state, shadow timing set, MR shadows, error counters and logs, sticky status with enables and one interrupt, C header `sw/chw_hbmc_regs.h` | `chw_csr` | `top_apb_*`, `top_dpar_dbi_*`, `top_review_apb_release_*` |
 | WDQS-to-CK alignment per PC from start codes on either side of the edge, only REF, RFM, NOPs and MRS in the mode, an even WDQS pulse count | `chw_train` (`chw_train_wdqs`) | `top_train_wdqs_*`, `top_train_wdqs_start_*`, `top_train_wdqs_fail_*` |
-| Deskew of groups T0 to T5 on a reserved row, with read and write DBI on or off, on request, at initialization and periodically in bounded windows under traffic | `chw_train` (`chw_train_sweep`, `chw_train_window`, `chw_train_compare`) | `top_train_deskew_groups_*`, `top_train_deskew_example_*`, `top_train_deskew_periodic_*`, `top_train_at_init_*` |
-| Power-down and self-refresh, with parity-valid NOPs through tXP and tXS | `chw_pwr` | `top_pwr_down_*`, `top_pwr_sr_idle_parity_*`, `top_pwr_self_refresh_*` |
+| Deskew of groups T0 to T5 on a reserved row, with read and write DBI on or off, on request, at initialization and periodically in bounded windows under traffic, each window and gap keeping the setting it started with | `chw_train` (`chw_train_sweep`, `chw_train_window`, `chw_train_compare`) | `top_train_deskew_groups_*`, `top_train_deskew_example_*`, `top_train_deskew_periodic_*`, `top_train_at_init_*`, `checker_window_*` |
+| Power-down and self-refresh, with parity-valid NOPs through tXP and tXS, and no training started during an entry | `chw_pwr`, `chw_train` | `top_pwr_down_*`, `top_pwr_sr_idle_parity_*`, `top_pwr_self_refresh_*`, `checker_power_*` |
 | Refresh debt carried across self-refresh, RAA cleared after a stay of tRAASRF, refresh owed in power-down paid in one wake | `chw_refresh_pc`, `chw_pwr` | `top_pwr_self_refresh_*`, `top_pwr_raasrf_edge_*`, `top_refresh_wake_*` |
 | No port accepts a transfer in reset, and every port accepts from the first cycle the interface allows after it | every unit, `chw_reset_sync` | `top_reset_*`, `top_reset_edges_*`, `top_reset_first_edge_*` |
 | Address map by register-selected bits with an XOR bank hash | `chw_addr_map`, `chw_csr_map_check` | `top_map_hash_*`, `top_map_check_back_to_back_*` |
@@ -114,39 +119,46 @@ whole run. The tools behind these targets and their versions are in
 
 ## Measured results
 
-The final RTL revision is 4cdc96b. Each row gives the revision its figure was
+The final RTL revision is 8cce741. Each row gives the revision its figure was
 taken on and the make target that measured it, and the top-level tests print
-their figures in their logs under `build/test/`. The RTL of 4cdc96b differs
-from 05ebae8 only in reconfiguration and the register block (`chw_recfg`,
-`chw_csr`), which copy the shadows at a request and refuse latencies out of
-range, and in three constants of the shared package. Revisions a59b569 and
+their figures in their logs under `build/test/`. The RTL of 8cce741 differs
+from c85accb in the queue (the requests of one line keep their insertion
+order), in refresh (an all-bank hold spares a row not yet used), in the read
+path and AXI read side (poison per 32 B burst), and in training and power (no
+window starts during a power entry, and a window or gap keeps the setting it
+started with). The RTL of c85accb differs from 4cdc96b in the register block
+and the read data path, which count merged read events and map check
+requests, and 4cdc96b differs from 05ebae8 only in reconfiguration and the
+register block (`chw_recfg`, `chw_csr`), which copy the shadows at a request
+and refuse latencies out of range, and in three constants of the shared
+package. Revisions a59b569 and
 f12a642 have the same RTL as 05ebae8 but for the AXI port's two burst
 splitters, where 05ebae8 moves the next beat address and the exclusive shape
 into shared functions of the AXI package.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.0% to 96.3% per port (large build), 93.9% and 93.6% (small), every read compared | `make test TESTS=top_perf_sequential` | 1f82f84 (RTL of c85accb), the same on 5d68cf4; 96.2% and 93.8% and 93.7% on 0bad4ae, 96.3% to 96.4% and 94.0% and 94.1% on 05ebae8 reading unwritten lines |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.0% to 93.9% per port (large build, seed 1), 92.5% to 94.6% (large, seed 2), 89.5% and 91.7% (small, seed 1) and 87.6% and 89.6% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 1f82f84 (RTL of c85accb), the same on 5d68cf4 but 87.8% and 89.8% on small seed 2; on 0bad4ae (RTL of 05ebae8) small 91.9% and 90.3%, and 90.1% and 90.9% |
-| idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=top_latency` | 05ebae8 |
-| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 20 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 05ebae8 |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (477,706 cells) met with 7 ps to spare by the synthesis estimate of the layout, 3 ps on 4cdc96b (480,659 cells); large build (3,778,715 cells) missed by 85 ps (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | small c85accb and 4cdc96b, large cb48bf6, earlier (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units 4cdc96b and c85accb changed) |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.0% to 96.3% per port (large build), 93.9% and 93.6% (small), every read compared | `make test TESTS=top_perf_sequential` | 8cce741 (`.ci/run`), the same on 1f82f84 (RTL of c85accb) |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.1% per port (large build, seed 1), 93.0% to 94.3% (large, seed 2), just under 90% (printed 90.0%) and 91.9% (small, seed 1) and 88.0% and 89.9% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 8cce741 (`.ci/run`); on 1f82f84 (RTL of c85accb) small 89.5% and 91.7%, and 87.6% and 89.6% |
+| idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
+| MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (489,212 cells) met with 89 ps to spare by the synthesis estimate of the layout; large build (3,778,715 cells) missed by 85 ps on cb48bf6 (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | small 8cce741, large cb48bf6 (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units that later revisions changed) |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
-| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 42.3 ps (`chw_slot_pack`, large), least BC hold slack 10.6 ps (`chw_train`); `chw_txq` at the large build's parameters 289,193 cells, WC setup 54.5 ps; `chw_csr` at the large build's parameters 37,507 cells, WC setup 573.9 ps; `chw_rdp` at the large build's parameters 50,668 cells, WC setup 178.0 ps | `make pnr-units`, `make pnr-large` | `chw_csr` and `chw_rdp` c85accb, `chw_recfg` 4cdc96b, the other units 05ebae8, whose files for them are the same |
-| layout of the whole small build, both corners | as above | met: 586,155 cells, WC setup 17.8 ps, BC hold 7.5 ps, no DRC violation, 36 minutes of layout at a peak of 7.1 GB | `make pnr-small-build` | 05ebae8 |
-| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 57 minutes on four threads (its check has 90 minutes); the whole small build not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | `chw_csr` and `chw_rdp` c85accb, `chw_recfg` 4cdc96b, the other units and the whole small build 05ebae8 |
-| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` passes with no channel model violation and 438,700 bytes compared, and `tb_xstart` passes; on 05ebae8 `random`, `refresh_modes` and `pwr_self_refresh` passed with the same counts as in RTL | `make gatelevel` | c85accb, 05ebae8 |
-| back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 05ebae8 |
-| read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 663 and 369 cycles (large, seeds 1 and 2), 114 and 114 (small, seeds 1 and 2) | `make test TESTS=sched_starve_refpb` | 05ebae8 |
+| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 44.8 ps (`chw_slot_pack`, large), least BC hold slack 10.9 ps (`chw_train`); `chw_txq` at the large build's parameters 303,260 cells, WC setup 60.2 ps, BC hold 13.5 ps; see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_txq`, `chw_refresh`, `chw_rdp`, `chw_axi_port`, `chw_train` and `chw_pwr` on the RTL of 8cce741, `chw_slot_pack` 5b869c3 (constraints of this release, RTL unchanged), `chw_csr` c85accb, `chw_recfg` 4cdc96b, `chw_wdp` 05ebae8 |
+| layout of the whole small build, both corners | as above | met: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed, 12 minutes of layout at a peak of 7.3 GB | layout step of `make pnr-small-build` | 8cce741 |
+| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 8 minutes on four threads (its check has 90 minutes); the whole small build not run on 8cce741, and on 05ebae8 not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the unit layouts; whole small build 05ebae8 |
+| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` passes with no channel model violation and 438,700 bytes compared, and `tb_xstart` passes | `make gatelevel` | 8cce741 |
+| back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 8cce741 (`.ci/run`), 05ebae8 |
+| read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 530 and 375 cycles (large, seeds 1 and 2), 115 and 114 (small, seeds 1 and 2); the test checks the tighter 813 and 386 | `make test TESTS=sched_starve_refpb` | 8cce741 (`.ci/run`) |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
-| power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 05ebae8 |
+| power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 8cce741 (`.ci/run`), 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
-| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 20 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,401 s of processor time | `make formal` | c85accb (`.ci/run` on 1f82f84) |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | c85accb (`.ci/run` on 1f82f84) |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,865 of 4,878) and 99.2% of branches (3,822 of 3,854) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | c85accb (`.ci/run` on 1f82f84) |
-| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | c85accb (`.ci/run` on 1f82f84) |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | every step passed in 62 minutes (3,733 s) and 29,319 s of processor time, 23,429 s of it in the test step (647 tests: 641 passed, 6 known failures); on cd1ffba 92 minutes and 31,193 s while layouts ran beside it | `.ci/run` | c85accb (1f82f84), 05ebae8 (cd1ffba) |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,058 s of processor time | `make formal` | 8cce741 (`.ci/run`) |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 8cce741 (`.ci/run`) |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,932 of 4,945) and 99.2% of branches (3,880 of 3,913) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | 8cce741 (`.ci/run`) |
+| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | 8cce741 (`.ci/run`) |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | every step passed in 43 minutes (2,576 s) and 16,972 s of processor time, 13,162 s of it in the test step (681 tests: 671 passed, 10 known failures), while layouts ran beside it | `.ci/run` | 8cce741 |
 
 ## Known issues
 
@@ -165,11 +177,12 @@ a test, a probe, or a review of the design or of its tests.
   worst paths of the estimate's own list are within 2 ps (the slot packer's
   grant broadcast into a refresh ledger's alarm, -1.7 ps). The first attempt
   missed by 263 ps and the one-stage pick by 219 ps.
-- The routed netlist of the whole small build (revision 05ebae8) is not
-  proved equal to its RTL. Its second full check gave no answer within its
-  two hours on six threads, at a peak of 12.9 GB (`make pnr-small-build`),
-  and the first, on revision
-  c416e81, none within 30 minutes. The checker found no relation between the
+- The routed netlist of the whole small build is not proved equal to its
+  RTL. On 8cce741 the layout was run without the check, because the check has
+  never given an answer: on revision 05ebae8 its second full check gave none
+  within its two hours on six threads, at a peak of 12.9 GB
+  (`make pnr-small-build`), and the first, on revision c416e81, none within
+  30 minutes. The checker found no relation between the
   registers of the two sides and proposes naming the reset, which the
   equivalence script does not do yet. Every unit's routed netlist is proved
   (`make pnr`), so only the wiring between the units in that one layout is
@@ -192,12 +205,14 @@ a test, a probe, or a review of the design or of its tests.
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
   corner at its own tree.
-- CI misses its time limits. The run on 1f82f84 (RTL of c85accb), on this
-  machine with eight cores, passed every step in 62 minutes and 29,319 s of
-  processor time, against 35 minutes and about 12,000 s, so a machine with
-  two cores would not finish within two hours. The test step took 23,429 s,
-  22,216 s of it in the 353 top-level tests, at 10 to 488 s each in the
-  large build and up to 92 s in the small one. Each test now runs on one
+- CI misses its time limits. The run on 8cce741, on this machine with eight
+  cores and with unit layouts running beside it, passed every step in 43
+  minutes and 16,972 s of processor time, against 35 minutes and about
+  12,000 s, so a machine with two cores would not finish within two hours.
+  The test step took 13,162 s for 681 tests. The run on 1f82f84 (RTL of
+  c85accb) took 62 minutes and 29,319 s, 23,429 s of it in the test step and
+  22,216 s in the 353 top-level tests, at 10 to 488 s each in the large build
+  and up to 92 s in the small one. Each test now runs on one
   simulation and one build thread, and the tests of one build share the
   first test's compiled cache instead of copying it. A run from that cache
   still compiles, beside the simulation, the code that the first test did
@@ -260,10 +275,12 @@ a test, a probe, or a review of the design or of its tests.
   document states. At the top level `top_map_check_back_to_back_*` sends runs
   of up to three, and the register bench runs of 2, 10 and 16.
 - `top_perf_random_small` and `top_perf_random_s2_small` fail (marked
-  xfail). On the final revision (1f82f84) port 0 reaches 89.5% of the
-  activate bound against the 90% target on seed 1 (port 1 91.7%), and 87.6%
-  on seed 2 (port 1 89.6%). On revision 0bad4ae, with the RTL of 05ebae8 and
-  an earlier testbench, they gave 91.9% and 90.3%, and 90.1% and 90.9%. What
+  xfail). On the final revision (8cce741) port 0 reaches just under 90% of
+  the activate bound (printed 90.0%) against the 90% target on seed 1 (port
+  1 91.9%), and 88.0% on seed 2 (port 1 89.9%). On 1f82f84 (RTL of c85accb)
+  they gave 89.5% and 91.7%, and 87.6% and 89.6%, and on revision 0bad4ae,
+  with the RTL of 05ebae8 and an earlier testbench, 91.9% and 90.3%, and
+  90.1% and 90.9%. What
   moved the figure was not traced, and the small build has no margin on
   this target. With the
   two-stage pick a request waits a cycle longer from insert to pick and P1
@@ -274,7 +291,7 @@ a test, a probe, or a review of the design or of its tests.
   current readiness puts a 64-to-1 bank select per entry in front of the age
   matrix, and an ACT readiness a cycle longer in the bank timer reached
   exactly 90.0% but broke a bank-timer assertion. The large build keeps
-  92.3% to 94.2% on both seeds.
+  92.1% to 94.3% on both seeds.
 - On a device that ignores RFM at RAADEC 1, a hammered bank gets one used
   ACT per relief REFab, and `top_relief_norfm_*` measure a worst read wait
   of up to 3,714 cycles from AR to first beat at RAAMMT 255 (design review,
