@@ -707,9 +707,13 @@ run and for part of a compile.
 
 CI aims at 30 minutes on eight cores and must end within 35. Its processor
 time must stay under about 12,000 s, so that a machine with two cores still
-ends within two hours. Both aims are missed. The run on 1f82f84, whose RTL is
-that of the release (c85accb), passed every step in 3,733 s and 29,319 s of
-processor time, on this machine with no other work beside it. Its test step
+ends within two hours. Both aims are missed. The run on 8cce741, the RTL of
+release 1.1, passed every step in 2,576 s and 16,972 s of processor time,
+with unit layouts and the whole small build's layout running beside it. Its
+test step ran 681 tests, 671 passed and 10 known failures. The run on
+1f82f84, whose RTL is that of release 1.0 (c85accb), passed every step in
+3,733 s and 29,319 s of processor time, on this machine with no other work
+beside it. Its test step
 ran 647 tests, 641 passed and 6 known failures, and 353 top-level tests took
 22,216 s of its 23,429 s. The run on f12a642 took 3,489 s and 25,086 s, with
 other work on the machine for part of the run, and the run on cd1ffba 5,528 s
@@ -720,22 +724,28 @@ its time.
    :header-rows: 1
 
    * - Step
+     - 8cce741, wall (s)
+     - 8cce741, processor (s)
      - 1f82f84, wall (s)
      - 1f82f84, processor (s)
      - f12a642, wall (s)
      - f12a642, processor (s)
      - cd1ffba, wall (s)
      - cd1ffba, processor (s)
-     - Result on 1f82f84
+     - Result on 8cce741
    * - test
+     - 2,571
+     - 13,162
      - 3,727
      - 23,429
      - 3,488
      - 18,934
      - 5,516
      - 23,940
-     - passed, 647 tests, 641 passed and 6 known failures
+     - passed, 681 tests, 671 passed and 10 known failures
    * - coverage
+     - 2,576
+     - 1,813
      - 3,733
      - 2,843
      - 3,489
@@ -744,6 +754,8 @@ its time.
      - 3,520
      - passed, 99.7% of lines and 99.2% of branches, 170 of 179 cover points hit and 9 listed
    * - mutants
+     - 997
+     - 742
      - 1,154
      - 1,366
      - 1,503
@@ -752,14 +764,18 @@ its time.
      - 1,675
      - passed, 43 killed, 4 proved equivalent, 2 waived
    * - formal
+     - 536
+     - 1,058
      - 427
      - 1,401
      - 620
      - 1,627
      - 1,274
      - 1,718
-     - passed, 20 tasks
+     - passed, 22 tasks
    * - lint
+     - 369
+     - 190
      - 353
      - 268
      - 587
@@ -768,6 +784,8 @@ its time.
      - 328
      - passed
    * - elab
+     - 8
+     - 4
      - 16
      - 10
      - 26
