@@ -1088,30 +1088,30 @@ REFab on the pins. In CK it is
 
 which covers two cycles for the hold to reach the queues, closing the last
 bank opened, the tRFC of a refresh already issued and the grant-to-pin delay.
-A bank closes tRAS after its ACT at the earliest. A row spared by the hold
-has its request picked within *E*, the window of WINDOW_DEPTH (4) lines then
-drains within *D*, two bursts a line with one turnaround between reads and
-writes, and the last write's recovery follows. With the standard set *E* is
-44 CK, *D* is 50 CK and *L* is 6 + 127 + 22 + 372 + 9 = 536 CK, so the
-shortest tREFI that keeps the limits is 536 CK. In steady state a SID then gains one
-tREFI and loses one REFab per tREFI and never passes 8. The fallback at 7
-leaves a second tREFI in REFpb mode, and URGENT below 8 leaves 8 - URGENT
-more in REFab mode, for a training window or a power-down exit that delays
-the REFab. At URGENT 8 in REFab mode such a delay must fit in tREFI - *L*.
-The REFab also waits while some SID of the PC has nine payments in its
-rolling window. That wait ends within one tREFI, and it needs a SID that has
-paid ahead, which REFpb does by no more than the rest of one round.
+A bank closes tRAS after its ACT at the earliest. A row spared by the hold has
+its request picked within *E*, the window of WINDOW_DEPTH (4) lines then drains
+within *D*, two bursts a line with one turnaround between reads and writes, and
+the last write's recovery follows. With the standard set *E* is 44 CK, *D* is
+50 CK and *L* is 6 + 127 + 22 + 372 + 9 = 536 CK, so the shortest tREFI that
+keeps the limits is 536 CK. In steady state a SID then gains one tREFI and
+loses one REFab per tREFI and never passes 8. The fallback at 7 leaves a second
+tREFI in REFpb mode, and URGENT below 8 leaves 8 - URGENT more in REFab mode,
+for a training window or a power-down exit that delays the REFab. At URGENT 8
+in REFab mode such a delay must fit in tREFI - *L*. The REFab also waits while
+some SID of the PC has nine payments in its rolling window. That wait ends
+within one tREFI, and it needs a SID that has paid ahead, which REFpb does by
+no more than the rest of one round.
 
-Requests also progress at every tREFI of at least *L*. The worst case is a
-PC whose debt stays at 8 (URGENT 8), which is held from each charge until its
-REFab, at most *L* later, and then waits out tRFCab. A row opened before the hold reaches the queue
-serves its request, because the request is picked within the spare time. If
-the REFab ends too late for any ACT before the next hold, that next REFab
-finds every bank closed and goes about 21 CK after the charge, so the
-following tREFI leaves at least tREFI - tRFCab - 21 CK (143 CK with the
+Requests also progress at every tREFI of at least *L*. The worst case is a PC
+whose debt stays at 8 (URGENT 8), which is held from each charge until its
+REFab, at most *L* later, and then waits out tRFCab. A row opened before the
+hold reaches the queue serves its request, because the request is picked within
+the spare time. If the REFab ends too late for any ACT before the next hold,
+that next REFab finds every bank closed and goes about 21 CK after the charge,
+so the following tREFI leaves at least tREFI - tRFCab - 21 CK (143 CK with the
 standard set at tREFI 536 CK) for ACTs. Each PC therefore serves at least one
-line in every two tREFI. Lines are served oldest first once they are aged,
-so a queued request is picked within
+line in every two tREFI. Lines are served oldest first once they are aged, so a
+queued request is picked within
 
    AGE_CAP + 2 x Q x ceil(2 x tREFI / 3)
 
