@@ -2398,7 +2398,7 @@ slowest unit to prove, which has taken from 8 minutes to nearly an hour
 depending on the layout.
 
 Every unit netlist is decided, but the whole small build has not been. Its
-layout was made again for its second full check, which had two
+layout of revision 05ebae8 was made again for its second full check, which had two
 hours on six threads and ended with no answer. The checker compared 2,432
 outputs and 7,208 macro pins over 91,053 and 84,160 stored bits, found no
 relation between the registers of the two sides, and proposed that the
@@ -2828,24 +2828,25 @@ side by side with three router threads.
      - 9:33
      - ``pnr-large-chw_recfg``
    * - ``chw_hbmc``, whole small build
-     - 05ebae8
-     - 472,773, 586,155
-     - 17.8
-     - 35.7
-     - 644.9
-     - 7.5
-     - 442 to 505, 249 to 295
+     - 7665a71
+     - 489,212, 596,922
+     - 63.7
+     - 46.0
+     - 668.2
+     - 10.5
+     - 430 to 488, 267 to 308
      - 0, 0
-     - stopped, no answer
-     - 35:47
-     - ``pnr-small-build``
+     - not run
+     - 12:18
+     - ``pnr-small-build``, layout only
 
-Every run meets every layout check, and every routed netlist but one was
+Every run meets every layout check, and every unit's routed netlist was
 proved equal to its RTL. The smallest setup margin at WC is on the busy
 flags of ``chw_slot_pack`` at both builds' parameters (50.6 ps at the small
 build's, see the example above, and 44.8 ps at the large build's). The
-smallest hold margin at BC is 10.9 ps, in ``chw_train``, whose two layouts
-gave the same routed netlist.
+smallest hold margin at BC is 10.5 ps, in the whole small build, and
+10.9 ps among the units, in ``chw_train``, whose two layouts gave the same
+routed netlist.
 
 ``chw_txq`` at the large build's parameters, with the line order of its
 requests, gave 250,107 cells in synthesis, 19,287 of them registers. Once
@@ -2876,14 +2877,18 @@ is that of c85accb. Synthesis gave the same cell counts as before, and the BC ho
 12.7 ps and 11.9 ps at the small and large build's parameters, against
 13.7 ps and 13.0 ps before.
 
-The whole small build was laid out once more on revision 05ebae8, with three
-router threads and three synthesis threads, beside the unit runs. Synthesis
-gave 472,773 cells, 84,160 of them registers, and met the clock by 3 ps by its
-estimate of the layout. The layout meets every check, with 17.8 ps of setup
-slack at WC and 7.5 ps of hold slack at BC. It took 36 minutes against 88 on
-revision c416e81, most of them in the clock tree stage (13:51) and detailed
-routing (8:48, at the peak of 7,128 MB). Its equivalence check was stopped
-after 11 minutes, before it had an answer (see Equivalence).
+The whole small build was laid out again on revision 7665a71 by the layout
+line of ``make pnr-small-build`` alone, with two router threads and two
+synthesis threads, while the unit runs had ended. Synthesis gave 489,212
+cells, 86,560 of them registers, and met the clock by 89 ps by its estimate
+of the layout. The layout meets every check, with 63.7 ps of setup slack at
+WC and 10.5 ps of hold slack at BC. It took 12 minutes, most of them in the
+clock tree stage (3:41) and detailed routing (2:44, at the peak of
+7,303 MB). Its equivalence check was not run, because the check of the
+earlier layout (revision 05ebae8, 586,155 cells, 17.8 ps of setup slack at
+WC and 7.5 ps of hold slack at BC) gave no answer in two hours on six
+threads (see Equivalence), and a check of that length could not have ended
+within the time given to these runs.
 
 No layout was killed by the machine's out-of-memory handler, and none was
 continued with ``PNR_RESUME=1``.
@@ -2896,9 +2901,9 @@ The SVA forms of the proof properties run in every top-level test, because
 in the unit testbenches of other units.
 
 The large build has not been laid out whole, so the crossings between its
-units are timed only in the unit layouts. The whole small build was last
-laid out on revision 05ebae8, not on the final RTL. The routed netlist of the whole
-small build has not been proved equal to its RTL (see Equivalence). None of
+units are timed only in the unit layouts. The routed netlist of the whole
+small build has not been proved equal to its RTL (see Equivalence), and the
+one of revision 7665a71 has not been checked at all. None of
 the routed netlists has been simulated, and no simulation used delays from
 the layout.
 The gate-level tests have not run on the large build. Design rule checks other
