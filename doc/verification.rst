@@ -2879,7 +2879,7 @@ is that of c85accb. Synthesis gave the same cell counts as before, and the BC ho
 
 The whole small build was laid out again on revision 7665a71 by the layout
 line of ``make pnr-small-build`` alone, with two router threads and two
-synthesis threads, while the unit runs had ended. Synthesis gave 489,212
+synthesis threads, after the unit runs. Synthesis gave 489,212
 cells, 86,560 of them registers, and met the clock by 89 ps by its estimate
 of the layout. The layout meets every check, with 63.7 ps of setup slack at
 WC and 10.5 ps of hold slack at BC. It took 12 minutes, most of them in the
