@@ -142,7 +142,7 @@ into shared functions of the AXI package.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.1% per port (large build, seed 1), 93.0% to 94.3% (large, seed 2), just under 90% (printed 90.0%) and 91.9% (small, seed 1) and 88.0% and 89.9% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 8cce741 (`.ci/run`); on 1f82f84 (RTL of c85accb) small 89.5% and 91.7%, and 87.6% and 89.6% |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (489,212 cells) met with 89 ps to spare by the synthesis estimate of the layout; large build (3,778,715 cells) missed by 85 ps on cb48bf6 (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | small 8cce741, large cb48bf6 (cb48bf6 differs in the end of the refresh catch-up, in the burst splitters and in the units that later revisions changed) |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (489,212 cells) met with 89 ps to spare by the synthesis estimate of the layout; large build (3,921,242 cells) missed by 260 ps, and by 85 ps on cb48bf6 (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 8cce741, and cb48bf6 for the earlier large-build figure |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
 | layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 44.8 ps (`chw_slot_pack`, large), least BC hold slack 10.9 ps (`chw_train`); `chw_txq` at the large build's parameters 303,260 cells, WC setup 60.2 ps, BC hold 13.5 ps; see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_txq`, `chw_refresh`, `chw_rdp`, `chw_axi_port`, `chw_train` and `chw_pwr` on the RTL of 8cce741, `chw_slot_pack` 5b869c3 (constraints of this release, RTL unchanged), `chw_csr` c85accb, `chw_recfg` 4cdc96b, `chw_wdp` 05ebae8 |
 | layout of the whole small build, both corners | as above | met: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed, 12 minutes of layout at a peak of 7.3 GB | layout step of `make pnr-small-build` | 8cce741 |
@@ -165,18 +165,21 @@ into shared functions of the AXI package.
 Each line is a check that is unmet, a test that fails, or a weakness found by
 a test, a probe, or a review of the design or of its tests.
 
-- The large build misses 480 MHz at the slow corner by 85 ps by the
-  synthesis estimate of the layout (3,778,715 cells, `make synth` on
-  revision cb48bf6, whose RTL differs from 05ebae8 only in the end of the
-  refresh catch-up and in the AXI port's burst splitters). This is the
-  second attempt at the redesigned pipeline: the queue's PRE searches and
-  its insert now start from registers, and the AXI port's insert and ready
-  outputs come from flops.
-  The latest path runs from the AXI port's write slot flags
-  (`u_wr.slot_busy_q`) into its write ID chain (`u_id_chain.succ_q`). The
-  worst paths of the estimate's own list are within 2 ps (the slot packer's
-  grant broadcast into a refresh ledger's alarm, -1.7 ps). The first attempt
-  missed by 263 ps and the one-stage pick by 219 ps.
+- The large build misses 480 MHz at the slow corner by 260 ps by the
+  synthesis estimate of the layout on 8cce741 (3,921,242 cells, 10.5 GB,
+  `make synth`). The worst path runs from a candidate register of the
+  queue's issue window (`u_txq.u_window.cand_q`) through the slot packer
+  into its busy flag (`u_slot_pack.busy_q`), and paths between the window's
+  candidate registers follow at -254 ps. The queue's line order added a
+  line compare on the window's candidate load. A path of `chw_wdp`, whose
+  RTL did not change (`wr_push_q` to `phy_wr`), is at -255 ps as well, so
+  the estimate also moved for logic that this release did not touch, and
+  the cause was not traced. Each unit alone meets at the large build's
+  parameters in its layout. The best figure was 85 ps, on revision cb48bf6
+  (3,778,715 cells), after the second attempt at the redesigned pipeline,
+  whose latest path ran from the AXI port's write slot flags into its write
+  ID chain. The first attempt missed by 263 ps and the one-stage pick by
+  219 ps.
 - The routed netlist of the whole small build is not proved equal to its
   RTL. On 8cce741 the layout was run without the check, because the check has
   never given an answer: on revision 05ebae8 its second full check gave none
