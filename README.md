@@ -401,8 +401,9 @@ a test, a probe, or a review of the design or of its tests.
 - The line compare that keeps a pick of a line still in the issue window out
   of the candidate registers, and the read queue's compare for the bypass,
   sit on the path from the read insert port to the window's candidates. In
-  synthesis of `chw_txq` alone that path went from 40 ps to 36 ps of slack.
-  The builds were not synthesized again.
+  synthesis of `chw_txq` alone that path went from 40 ps to 36 ps of slack,
+  and in the large build's synthesis estimate the window's candidate paths
+  are among the worst (see the first entry).
 - The reference model checks the order of one line's reads against each
   other and that each read beat holds the line at one place in its write
   order, but not the place of a read against the writes inserted just before
