@@ -1272,14 +1272,19 @@ Runs of this release
 ~~~~~~~~~~~~~~~~~~~~
 
 Every unit line of ``make synth-units`` and the small build of ``make synth``
-were run on the RTL of this release (revision a59b569). The large build was
-run on revision cb48bf6, whose RTL differs only in the end of the refresh
-catch-up in ``chw_refresh_pc``, and ``chw_refresh`` alone was run on the
-final RTL. The large build peaked at 10.6 GB and took 1,072 s of processor
-time. Every unit meets 2083 ps alone, and so does the small build. The large
-build misses by 85 ps, in the AXI port's write ID chain, on a path that the
-tool's timing of the whole design finds with longer wires than its own
-estimate. The depth counts the cells of the estimate's worst path.
+were run on revision a59b569. The large build was run again on the final RTL
+(revision 7665a71) with ``make synth SHIPPED_BUILDS=4,2,64`` on three
+threads, and took 211 s of wall time and 394 s of processor time at a peak
+of 10.5 GB. Every unit meets 2083 ps alone, and so does the small build. The
+large build misses by 260 ps, on a path from the queue's window candidates
+through the slot packer into its busy flag. The next paths of the estimate
+are in the write data path (-255 ps, from ``wr_push_q`` to ``phy_wr``), in
+the queue's window (-254 ps, ``cand_q`` to ``cand_q``) and from the AXI read
+address into the read burst splitter (-225 ps), and the estimate lists eight
+negative paths in all. Its clock tree is 323 ps deep, against 271 ps in the
+small build. On revision cb48bf6 the large build had 3,778,715 cells and
+missed by 85 ps, in the AXI port's write ID chain. The depth counts the
+cells of the estimate's worst path.
 
 .. list-table::
    :header-rows: 1
@@ -1361,12 +1366,12 @@ estimate. The depth counts the cells of the estimate's worst path.
      - 14
      - ``phy_rd[106]`` to ``g_pc[1].u_rdp.g_decode[1].u_rs_decode.syndrome_q``
      - ``make synth``
-   * - large build (revision cb48bf6)
+   * - large build (revision 7665a71)
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
-     - 3,778,715
-     - -85
-     - 26 (the estimate's worst listed path)
-     - ``g_pc[0].u_axi_port.u_wr.slot_busy_q`` to ``u_wr.u_id_chain.succ_q``; the estimate's own list ends at -1.7 ps (``u_slot_pack.broadcast_q`` to a refresh ledger's ``alarm_q``)
+     - 3,921,242
+     - -260 (missed)
+     - 32
+     - ``g_channel[0].u_channel.g_pc[1].u_txq.u_window.cand_q[37]`` to ``g_channel[0].u_channel.u_slot_pack.busy_q``
      - ``make synth``
 
 Earlier runs
