@@ -1281,10 +1281,12 @@ through the slot packer into its busy flag. The next paths of the estimate
 are in the write data path (-255 ps, from ``wr_push_q`` to ``phy_wr``), in
 the queue's window (-254 ps, ``cand_q`` to ``cand_q``) and from the AXI read
 address into the read burst splitter (-225 ps). Eight of the paths that the
-estimate lists are negative. Its clock tree is 323 ps deep, against 271 ps in the
-small build. On revision cb48bf6 the large build had 3,778,715 cells and
-missed by 85 ps, in the AXI port's write ID chain. The depth counts the
-cells of the estimate's worst path.
+estimate lists are negative. The write data path has not changed since
+cb48bf6, so the estimate moved for logic that the changes since then did not
+touch, and the cause has not been traced. The estimate's clock tree is
+323 ps deep, against 271 ps in the small build. On revision cb48bf6 the
+large build had 3,778,715 cells and missed by 85 ps, in the AXI port's write
+ID chain. The depth counts the cells of the estimate's worst path.
 
 .. list-table::
    :header-rows: 1
