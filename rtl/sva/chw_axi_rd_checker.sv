@@ -122,18 +122,21 @@ module chw_axi_rd_checker
   logic [ROB_INDEX_BITS-1:0] beat_row;
   logic beat_poisoned;
 
+  function automatic logic row_poisoned(input logic [ROB_INDEX_BITS-1:0] row);
+    return |(row_poison[row] & row_halves[row]);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (alloc) row_halves[alloc_row] <= alloc_halves;
     if (rdp_axi_rob_valid) row_poison[ROB_INDEX_BITS'(rdp_axi_rob_row)] <= rdp_axi_rob_poison;
     if (rob_read) begin
       r2_row <= take_row;
-      r2_poisoned <= |(row_poison[take_row] & row_halves[take_row]);
+      r2_poisoned <= row_poisoned(take_row);
     end
   end
 
   assign beat_row = r2_valid_q ? r2_row : write_row_q;
-  assign beat_poisoned = r2_valid_q ? r2_poisoned
-      : |(row_poison[write_row_q] & row_halves[write_row_q]);
+  assign beat_poisoned = r2_valid_q ? r2_poisoned : row_poisoned(write_row_q);
 
   a_beat_poison_user :
   assert property (@(posedge clk) disable iff (!rst_n)
