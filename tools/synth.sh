@@ -48,6 +48,13 @@ for lib in "${libs[@]}"; do
   [ -f "$lib" ] || die "library $lib not found"
 done
 
+# The router times its wires with the platform's resistance and capacitance.
+# Without them gatesyn takes a resistance from the cell sizes that is nearly
+# twice the signal wire's, and signals read across a large die then start
+# hundreds of picoseconds late in its estimate.
+wire_rc=$platform/setRC.tcl
+[ -f "$wire_rc" ] || die "wire figures $wire_rc not found"
+
 # Flatten the file lists. Paths inside a -F list count from its folder,
 # paths inside a -f list from the current folder.
 sources=()
@@ -93,6 +100,7 @@ done
 cat >"$script" <<EOF
 set_thread_count $threads
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {${libs[*]}}
+flow_source $wire_rc
 read_rtl -top $top -define CHW_RAM_MACROS$parameter_words {${sources[*]}}
 read_sdc $sdc
 synthesize -goal $goal${stages:+ -stages $stages}
