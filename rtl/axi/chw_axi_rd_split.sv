@@ -69,6 +69,11 @@ module chw_axi_rd_split
   logic [AXI_ADDR_BITS-1:0] step_addr;
   logic [7:0] next_remaining;
   logic next_last;
+  axi_line_t held_line;
+  dram_line_t ar_dram_line;
+  logic ar_decerr;
+  dram_line_t held_dram_line;
+  logic held_decerr;
   dram_line_t next_dram_line;
   logic next_decerr;
   logic pending_take;
@@ -106,11 +111,17 @@ module chw_axi_rd_split
   assign next_remaining = more ? remaining_q - 1'b1 : source.len;
   assign next_last = more ? (remaining_q == 8'd1) : (source.len == '0);
 
+  // The AR port has a map of its own, so that its 800 ps input budget meets
+  // the bit select directly and not behind the source and beat muxes. The
+  // other map takes the next beat of the burst or the pending burst.
+  assign held_line = more ? step_addr[AXI_ADDR_BITS-1:LINE_OFFSET_BITS] :
+      pending_q.addr[AXI_ADDR_BITS-1:LINE_OFFSET_BITS];
+
   chw_addr_map #(
       .SID_BITS    (SID_BITS),
       .CTX_BITS    (1),
       .OUT_REGISTER(1'b0)
-  ) u_map (
+  ) u_map_ar (
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg_map   (cfg_map),
@@ -118,18 +129,46 @@ module chw_axi_rd_split
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready  (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .in_line   (next_addr[AXI_ADDR_BITS-1:LINE_OFFSET_BITS]),
+      .in_line   (s_axi_ar.addr[AXI_ADDR_BITS-1:LINE_OFFSET_BITS]),
       .in_ctx    (1'b0),
       /* verilator lint_off PINCONNECTEMPTY */
       .out_valid (),
       /* verilator lint_on PINCONNECTEMPTY */
       .out_ready (1'b1),
-      .out_line  (next_dram_line),
-      .out_decerr(next_decerr),
+      .out_line  (ar_dram_line),
+      .out_decerr(ar_decerr),
       /* verilator lint_off PINCONNECTEMPTY */
       .out_ctx   ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  chw_addr_map #(
+      .SID_BITS    (SID_BITS),
+      .CTX_BITS    (1),
+      .OUT_REGISTER(1'b0)
+  ) u_map_held (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_map   (cfg_map),
+      .in_valid  (1'b1),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_line   (held_line),
+      .in_ctx    (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_valid (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_ready (1'b1),
+      .out_line  (held_dram_line),
+      .out_decerr(held_decerr),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_ctx   ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign next_dram_line = (more || pending_valid_q) ? held_dram_line : ar_dram_line;
+  assign next_decerr = (more || pending_valid_q) ? held_decerr : ar_decerr;
 
   // Beat register
   always_ff @(posedge clk or negedge rst_n) begin
