@@ -7,8 +7,10 @@ out=${1:-$root/build/formal}
 jobs=${2:-4}
 # Each process of a task may take FORMAL_TIME_LIMIT seconds of processor
 # time, so that a loaded machine does not time a proof out, and the task
-# FORMAL_WALL_LIMIT seconds of wall time
-limit=${FORMAL_TIME_LIMIT:-360}
+# FORMAL_WALL_LIMIT seconds of wall time. The limit is 720 s because
+# refresh_spare_ab, with the round limit in its model, takes about 300 s of
+# processor time at its depth of 16 alone and more beside a whole CI run.
+limit=${FORMAL_TIME_LIMIT:-720}
 wall_limit=${FORMAL_WALL_LIMIT:-1800}
 
 mkdir -p "$out"

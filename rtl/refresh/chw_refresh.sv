@@ -10,6 +10,7 @@ module chw_refresh
 #(
     parameter  int SID_BITS        = 2,
     parameter  int HOLD_SPARE_CK   = SPARE_MARGIN_CK,
+    parameter  int SPLIT_MARGIN_CK = (64 << SID_BITS) + 31,
     localparam int NUM_BANKS       = BANKS_PER_SID << SID_BITS
 ) (
     input logic clk,
@@ -98,6 +99,20 @@ module chw_refresh
     end
   end
 
+  // REFpb rounds only above the round limit
+  logic per_bank_rounds;
+
+  chw_refresh_mode #(
+      .SID_BITS       (SID_BITS),
+      .SPLIT_MARGIN_CK(SPLIT_MARGIN_CK)
+  ) u_mode (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_timing     (cfg_timing),
+      .per_bank       (cfg_refresh.per_bank),
+      .per_bank_rounds(per_bank_rounds)
+  );
+
   // Active level
   // Table 37: at level 00 the RFM bit decides, at A to C the ARFM bit does.
   // A level other than 00 without the ARFM bit is illegal and sends no RFM.
@@ -109,7 +124,13 @@ module chw_refresh
   debt_t urgent_debt_q;
   logic [3:0] urgent_level;
 
-  assign urgent_level = (cfg_refresh.urgent_level > 4'(URGENT_CAP)) ? 4'(URGENT_CAP) :
+  // REFpb mode that refreshes by REFab below the round limit stays urgent from
+  // the fallback debt, as its fallback would pay there
+  logic [3:0] urgent_cap;
+
+  assign urgent_cap = (cfg_refresh.per_bank && !per_bank_rounds) ? 4'(FALLBACK_LIMIT) :
+      4'(URGENT_CAP);
+  assign urgent_level = (cfg_refresh.urgent_level > urgent_cap) ? urgent_cap :
       cfg_refresh.urgent_level;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,7 +213,7 @@ module chw_refresh
         .rfcab_ck        (cfg_timing.rfcab),
         .rfcpb_ck        (cfg_timing.rfcpb),
         .spare_ck        (spare_ck_q),
-        .per_bank        (cfg_refresh.per_bank),
+        .per_bank        (per_bank_rounds),
         .urgent_debt     (urgent_debt_q),
         .raa_count_enable(raa_count_enable_q),
         .rfm_recognized  (rfm_recognized_q),

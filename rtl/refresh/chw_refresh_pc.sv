@@ -420,7 +420,10 @@ module chw_refresh_pc
   // In power-down nothing is offered until a SID turns urgent, and that
   // candidate wakes the channel. The pick never looks at this cycle's grant.
   // A granted candidate is replaced by none, and the next pick follows from
-  // the ledgers two cycles later.
+  // the ledgers two cycles later. No REFpb is offered while an obligation
+  // holds every bank for a REFab, because each one would push the REFab
+  // later. A PC that enters REFpb mode at 8 postponed, when a commit raises
+  // tREFI above the round limit, has no tREFI to spare for them.
   logic pick_allowed;
   row_cand_t cand_pick;
   logic urgent_pick;
@@ -440,7 +443,7 @@ module chw_refresh_pc
       end else if (per_bank && catch_up && (sid_owed != '0) && refab_allowed && all_idle) begin
         cand_pick   = make_cand(ROW_REFAB, '0);
         urgent_pick = (sid_urgent != '0);
-      end else if (lock_ready_banks != '0 && round_ok && !wake_payment) begin
+      end else if (lock_ready_banks != '0 && round_ok && !obligation_hold) begin
         cand_pick   = make_cand(ROW_REFPB, bank_index_t'({refpb_lock_q.sid, lock_ba}));
         urgent_pick = 1'b1;
       end else if ((rfm_ready_banks != '0) && round_ok) begin
@@ -452,7 +455,8 @@ module chw_refresh_pc
         cand_pick = make_cand(ROW_REFAB, '0);
       end else if (!per_bank && (sid_owed != '0) && refab_allowed && all_idle) begin
         cand_pick = make_cand(ROW_REFAB, '0);
-      end else if (per_bank && !catch_up && (sid_pb_ready != '0) && round_ok) begin
+      end else if (per_bank && !catch_up && !obligation_hold && (sid_pb_ready != '0) && round_ok)
+      begin
         cand_pick = make_cand(ROW_REFPB, bank_index_t'({pb_sid, pb_ba}));
       end else if (rfm_enabled && (rfm_idle_banks != '0) && round_ok) begin
         cand_pick = make_cand(ROW_RFMPB, first_bank(rfm_idle_banks));

@@ -119,6 +119,19 @@ module chw_refresh_checker
       |=> ((bank_hold | $past(spare ? unserved : '0)) == '1))
   else $error("REFpb fallback without every bank held");
 
+  // No REFpb where REFpb mode refreshes as REFab mode, at or below the round
+  // limit
+  a_no_refpb_in_refab_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !per_bank |=> !(refresh_cand.valid && refresh_cand.req.cmd == ROW_REFPB))
+  else $error("REFpb offered in REFab mode or at or below the round limit");
+
+  // No REFpb while an obligation holds every bank for its REFab
+  a_no_refpb_in_obligation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      obligation_hold |=> !(refresh_cand.valid && refresh_cand.req.cmd == ROW_REFPB))
+  else $error("REFpb offered while an obligation holds every bank");
+
   // Urgency during a catch-up holds the whole PC in REFpb mode too
   a_wake_holds_all :
   assert property (@(posedge clk) disable iff (!rst_n)

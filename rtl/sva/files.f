@@ -7,6 +7,7 @@ chw_csr_errlog_checker.sv
 chw_csr_map_check_checker.sv
 chw_refresh_checker.sv
 chw_refresh_raa_checker.sv
+chw_refresh_mode_checker.sv
 chw_recfg_checker.sv
 chw_recfg_arfm_checker.sv
 chw_axi_port_checker.sv

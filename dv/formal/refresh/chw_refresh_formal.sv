@@ -223,10 +223,13 @@ module chw_refresh_formal
   logic [1:0] refresh_csr_debt_alarm;
 
   // The spare time shrinks with the tREFI range of the proofs, which is
-  // about a tenth of the standard set's REFab latency
+  // about a tenth of the standard set's REFab latency. The round limit loses
+  // its margin for the same reason, so that REFpb mode keeps its rounds at
+  // these tREFI.
   chw_refresh #(
-      .SID_BITS     (SID_BITS),
-      .HOLD_SPARE_CK(SPARE_CK)
+      .SID_BITS       (SID_BITS),
+      .HOLD_SPARE_CK  (SPARE_CK),
+      .SPLIT_MARGIN_CK(0)
   ) u_refresh (
       .clk                     (clk),
       .rst_n                   (rst_n),

@@ -92,6 +92,7 @@ files.f
 ../../../rtl/refresh/chw_refresh_ledger.sv
 ../../../rtl/refresh/chw_refresh_raa.sv
 ../../../rtl/refresh/chw_refresh_pc.sv
+../../../rtl/refresh/chw_refresh_mode.sv
 ../../../rtl/refresh/chw_refresh.sv
 chw_refresh_props.sv
 chw_refresh_formal.sv

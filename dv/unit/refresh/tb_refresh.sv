@@ -1000,6 +1000,46 @@ module tb_refresh
       // traffic, with the count of the long tREFI anywhere and the debt at
       // its highest when the update starts. REFab mode runs at URGENT 8,
       // REFpb mode with rounds that cannot keep up, so that it falls back.
+      // REFpb mode at the round limit F and one CK above it. F comes from
+      // the specification's formula over the DUT's timing set.
+      "round_limit": begin
+        automatic int limit_ck;
+        automatic int gap_ck;
+        automatic int refpb_before;
+        automatic int refab_before;
+        cfg_refresh.per_bank = 1'b1;
+        cfg_refresh.urgent_level = 2;
+        cfg_timing.rrefd = CK_TIMER_BITS'(6);
+        cfg_timing.wl = CK_TIMER_BITS'(8);
+        cfg_timing.wr_h = HALF_TIMER_BITS'(46);
+        cfg_timing.ras_h = HALF_TIMER_BITS'(95);
+        cfg_timing.rp_h = HALF_TIMER_BITS'(43);
+        gap_ck = RFCPB_CK - 2 * 6;
+        if (gap_ck < 0) gap_ck = 0;
+        limit_ck = (2 * (32 * NUM_SIDS * 6 + (NUM_SIDS - 1) * gap_ck + RFCPB_CK + RFCAB_CK +
+                         64 * NUM_SIDS + 31) + 95 + 43) / 2;
+        act_percent = 60;
+        demand_percent = 60;
+        update_refi(limit_ck, 20);
+        run(4);
+        refpb_before = refpb_count;
+        refab_before = refab_count;
+        run(10 * limit_ck / 3);
+        check(refpb_count == refpb_before,
+              $sformatf("no REFpb at tREFI %0d CK, the round limit (%0d)",
+                        limit_ck, refpb_count - refpb_before));
+        check(refab_count - refab_before >= 8,
+              $sformatf("REFab pays at the round limit (%0d)", refab_count - refab_before));
+        update_refi(limit_ck + 1, 20);
+        refpb_before = refpb_count;
+        run(10 * limit_ck / 3);
+        check(refpb_count - refpb_before >= 16 * NUM_SIDS,
+              $sformatf("REFpb rounds at tREFI %0d CK (%0d REFpb)", limit_ck + 1,
+                        refpb_count - refpb_before));
+        $display("round limit %0d CK: %0d REFab at it, %0d REFpb one CK above", limit_ck,
+                 refab_count - refab_before, refpb_count - refpb_before);
+      end
+
       "refi_cut": begin
         automatic string mode;
         automatic int short_refi = 600;
