@@ -61,6 +61,15 @@ module chw_txq_checker
     input logic         [ QUEUE_DEPTH-1:0]      read_offer,
     input logic                                 write_offer_valid,
     input logic         [ QUEUE_DEPTH-1:0]      write_offer,
+    input logic                                 read_offer_eligible,
+    input logic         [ QUEUE_DEPTH-1:0]      read_col_grant,
+    input logic         [ QUEUE_DEPTH-1:0][2:0] read_col_rank,
+    input logic         [ QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] read_older,
+    input logic                                 write_offer_eligible,
+    input logic         [ QUEUE_DEPTH-1:0]      write_col_grant,
+    input logic         [ QUEUE_DEPTH-1:0][2:0] write_col_rank,
+    input logic         [ QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] write_older,
+    input logic                                 bg_aware,
     input logic                                 read_act_offer_valid,
     input logic         [ QUEUE_DEPTH-1:0]      read_act_offer,
     input logic                                 write_act_offer_valid,
@@ -203,6 +212,39 @@ module chw_txq_checker
   assert property (fill_onehot == (fill_valid ?
       (QUEUE_DEPTH'(1) << fill_row[INDEX_BITS-1:0]) : '0));
 
+  // While the window is full or the queue quiesced, no column offer can be
+  // taken. P1 must then choose the held entry again or one that outranks it
+  // in the age matrix, so that no cadence of takes keeps meeting the next
+  // best entry.
+  logic pick_blocked;
+
+  function automatic logic kept_or_outranked(
+      input logic [QUEUE_DEPTH-1:0] held, input logic [QUEUE_DEPTH-1:0] grant,
+      input logic [QUEUE_DEPTH-1:0][2:0] rank,
+      input logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older);
+    logic ok;
+    ok = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (held[i]) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if (grant[j]) begin
+            ok = (j == i) || (rank[j] > rank[i]) || (rank[j] == rank[i] && older[j][i]);
+          end
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  assign pick_blocked = (&slot_valid) || quiesce;
+
+  a_read_offer_kept_blocked :
+  assert property (read_offer_eligible && pick_blocked |->
+      kept_or_outranked(read_offer, read_col_grant, read_col_rank, read_older));
+  a_write_offer_kept_blocked :
+  assert property (write_offer_eligible && pick_blocked |->
+      kept_or_outranked(write_offer, write_col_grant, write_col_rank, write_older));
+
   // A taken offer is not offered again, so the window can refill every cycle
   a_read_offer_not_repeated :
   assert property (read_take |=> !(read_offer_valid && read_offer == $past(read_offer)));
@@ -247,6 +289,45 @@ module chw_txq_checker
   for (genvar s = 0; s < WINDOW_DEPTH; s++) begin : g_pre_slot
     a_pre_not_in_window :
     assert property (row_pre && slot_valid[s] |-> slot_req[s].line.bank != row_cand.req.bank);
+  end
+
+  // A register that loads a request while the other one keeps its own
+  // loads only a request that can follow it 2 CK later. The packer grants
+  // the first register first when two bursts cannot pair, so a younger
+  // request loaded beside an older one could pass it for good.
+  logic [CAND_PORTS-1:0] cand_busy_q;
+  logic [CAND_PORTS-1:0] cand_loaded;
+  logic [CAND_PORTS-1:0] cand_follows;
+  logic [CAND_PORTS-1:0] cand_valid_q;
+  logic [CAND_PORTS-1:0] cand_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_busy_q  <= '0;
+      cand_valid_q <= '0;
+      cand_done_q  <= '0;
+    end else begin
+      for (int k = 0; k < CAND_PORTS; k++) begin
+        cand_valid_q[k] <= col_cand[k].valid;
+        cand_done_q[k]  <= col_cand[k].valid && col_grant[k] && col_cand[k].last;
+        cand_busy_q[k]  <= col_cand[1-k].valid && !(col_grant[1-k] && col_cand[1-k].last);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < CAND_PORTS; k++) begin
+      cand_loaded[k] = col_cand[k].valid && (!cand_valid_q[k] || cand_done_q[k]);
+      cand_follows[k] = (col_cand[k].req.bank[BANK_BITS-1:BA_BITS] ==
+                         col_cand[1-k].req.bank[BANK_BITS-1:BA_BITS]) &&
+          (!bg_aware || bank_group(col_cand[k].req.bank[BA_BITS-1:0], timing.bg_sel) !=
+                        bank_group(col_cand[1-k].req.bank[BA_BITS-1:0], timing.bg_sel));
+    end
+  end
+
+  for (genvar k = 0; k < CAND_PORTS; k++) begin : g_cand_partner
+    a_cand_loaded_partner :
+    assert property (cand_loaded[k] && cand_busy_q[k] |-> cand_follows[k]);
   end
 
   // Window contents
@@ -505,6 +586,15 @@ bind chw_txq chw_txq_checker #(
     .read_offer           (u_rdq.u_offer.col_offer_q),
     .write_offer_valid    (u_wrq.u_offer.col_offer_valid_q),
     .write_offer          (u_wrq.u_offer.col_offer_q),
+    .read_offer_eligible  (u_rdq.u_offer.col_valid),
+    .read_col_grant       (u_rdq.age_grant[0]),
+    .read_col_rank        (u_rdq.age_rank[0]),
+    .read_older           (u_rdq.u_age.older),
+    .write_offer_eligible (u_wrq.u_offer.col_valid),
+    .write_col_grant      (u_wrq.age_grant[0]),
+    .write_col_rank       (u_wrq.age_rank[0]),
+    .write_older          (u_wrq.u_age.older),
+    .bg_aware             (sched_q.bg_aware),
     .read_act_offer_valid (u_rdq.u_offer.act_offer_valid_q),
     .read_act_offer       (u_rdq.u_offer.act_offer_q),
     .write_act_offer_valid(u_wrq.u_offer.act_offer_valid_q),

@@ -161,6 +161,7 @@ module chw_txq
 
   // Window and page policy
   logic window_ready;
+  logic pick_stalled;
   logic [CAND_PORTS-1:0] written_valid;
   qidx_t [CAND_PORTS-1:0] written_index;
   logic [MAX_BANKS-1:0] window_bank_busy;
@@ -284,6 +285,7 @@ module chw_txq
       .write_retire     (write_retire),
       .write_mode       (write_mode_q),
       .quiesce          (recfg_txq_quiesce),
+      .pick_stalled     (pick_stalled),
       .col_stop         (col_stop),
       .act_stop         (act_stop),
       .bank_ready       (read_bank_ready),
@@ -352,6 +354,7 @@ module chw_txq
       .retire            (write_retire),
       .write_mode        (write_mode_q),
       .quiesce           (recfg_txq_quiesce),
+      .pick_stalled      (pick_stalled),
       .col_stop          (col_stop),
       .act_stop          (act_stop),
       .bank_ready        (write_bank_ready),
@@ -416,6 +419,10 @@ module chw_txq
     bypass_req.index = axi_txq_rd_rob_row;
     bypass_req.bursts = 2'b11;
   end
+
+  // No pick can be taken in this cycle, so the queues keep their column
+  // offers in the next choice. Both terms come from registers.
+  assign pick_stalled = !window_ready || recfg_txq_quiesce;
 
   // Banks of the column offers, which no PRE may be chosen for
   always_comb begin

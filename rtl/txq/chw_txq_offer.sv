@@ -14,6 +14,7 @@ module chw_txq_offer
     input  logic                           rst_n,
     input  logic                           bg_aware,
     input  logic                           quiesce,
+    input  logic                           pick_stalled,
     input  bank_events_t                   bank_events,
     // entries
     input  bank_t        [QUEUE_DEPTH-1:0] entry_bank,
@@ -69,12 +70,16 @@ module chw_txq_offer
   assign act_eligible = act_base & entry_ready;
 
   // P1 leaves out the entry in the column-offer register and the bank of
-  // the ACT-offer register, which may be taken in this cycle. Ready entries
-  // go first by a mask rather than a rank bit, which would widen every
-  // compare of the age matrix.
+  // the ACT-offer register, which may be taken in this cycle. While no pick
+  // can be taken, the held column entry stays in the choice. Otherwise an
+  // offer that the full window cannot take alternates with the next best
+  // entry, and a window that frees a slot every second or fourth cycle
+  // would never meet the better one. Ready entries go first by a mask
+  // rather than a rank bit, which would widen every compare of the age
+  // matrix.
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      col_fresh[i] = col_base[i] && !(col_offer_valid_q && col_offer_q[i]);
+      col_fresh[i] = col_base[i] && !(col_offer_valid_q && col_offer_q[i] && !pick_stalled);
       act_fresh[i] = act_base[i] && !(act_offer_valid_q && entry_bank[i] == act_offer_bank_q);
     end
     fresh_act_ready = |(act_fresh & entry_ready);

@@ -42,6 +42,7 @@ module chw_txq_rdq
     // pick rules
     input  logic                                  write_mode,
     input  logic                                  quiesce,
+    input  logic                                  pick_stalled,
     input  logic          [   MAX_BANKS-1:0]      col_stop,
     input  logic          [   MAX_BANKS-1:0]      act_stop,
     input  logic          [   MAX_BANKS-1:0]      bank_ready,
@@ -223,6 +224,7 @@ module chw_txq_rdq
       .rst_n      (rst_n),
       .bg_aware   (bg_aware),
       .quiesce    (quiesce),
+      .pick_stalled(pick_stalled),
       .bank_events(bank_events),
       .entry_bank (line_bank),
       .entry_row  (line_row),

@@ -87,6 +87,9 @@ module chw_txq_window
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] preferred;
   logic [MAX_SID_BITS-1:0] last_sid_q;
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] cand_other_group;
+  logic [CAND_PORTS-1:0] pick_other_group;
+  logic [WINDOW_DEPTH-1:0] pick_follows_slot;
+  logic [BG_BITS-1:0] pick_group;
 
   // Candidate for one burst of a request
   function automatic col_cand_t make_cand(input req_kind_e kind, input bank_t bank,
@@ -221,6 +224,16 @@ module chw_txq_window
       slot_close[s] = close_allowed[slot_req_q[s].line.bank] && !(|same_bank[s]) &&
           !(pick_fire && pick_req.line.bank == slot_req_q[s].line.bank);
     end
+    // The pick is compared with every slot and the candidate's slot selects
+    // the result, so the compare does not wait for the candidate's slot read
+    pick_group = bank_group(pick_req.line.bank[BA_BITS-1:0], bg_sel);
+    for (int s = 0; s < WINDOW_DEPTH; s++) begin
+      pick_follows_slot[s] = (pick_req.line.bank[BANK_BITS-1:BA_BITS] == slot_sid[s]) &&
+          (!bg_aware || pick_group != slot_group_q[s]);
+    end
+    for (int k = 0; k < CAND_PORTS; k++) begin
+      pick_other_group[k] = !cand_q[1-k].valid || pick_follows_slot[cand_q[1-k].win_slot];
+    end
     pick_first_half = !pick_req.bursts[0];
     pick_single = (pick_req.bursts != 2'b11);
     pick_close = close_allowed[pick_req.line.bank];
@@ -304,13 +317,15 @@ module chw_txq_window
         load_pick[1]   = |oldest && !(|second) && pick_direct;
       end else begin
         // Beside a busy register only a request that can follow it 2 CK later
-        // is loaded. Another one would not issue any sooner and would block
-        // the register for a better partner.
+        // is loaded, also from the pick. Another one would not issue any
+        // sooner and would block the register for a better partner. The
+        // packer grants the first register first when the two cannot pair,
+        // so a younger request there could also pass the older one for good.
         for (int k = 0; k < CAND_PORTS; k++) begin
           if (need[k]) begin
             load_slot[k]   = |(waiting & cand_other_group[k]);
             load_onehot[k] = preferred[k];
-            load_pick[k]   = !(|waiting) && pick_direct;
+            load_pick[k]   = !(|waiting) && pick_direct && pick_other_group[k];
           end
         end
       end

@@ -118,6 +118,9 @@ module chw_txq_tb #(
   int partial_percent;
   int uncorrectable_percent;
   int col_grant_percent;
+  int col_grant_period;
+  bit col_grant_serial;
+  int last_col_grant_cycle;
   int row_grant_percent;
   int banks_used;
   int rows_used;
@@ -451,6 +454,17 @@ module chw_txq_tb #(
     return bank_open[line.bank] && bank_row[line.bank] == int'(line.row);
   endfunction
 
+  // With serial grants, at most one column command goes in a cycle and none
+  // in the cycle after it, the first candidate first, as the packer places
+  // two bursts of one bank group
+  //
+  // With a grant period, each candidate port is granted only in its own
+  // cycle of the period, half a period apart
+  function automatic bit col_phase(int port);
+    if (col_grant_period == 0) return 1'b1;
+    return (cycle % col_grant_period) == port * col_grant_period / 2;
+  endfunction
+
   task automatic check_and_grant();
     logic [1:0] grant = '0;
     logic row_ok;
@@ -516,10 +530,12 @@ module chw_txq_tb #(
         fail($sformatf("column command to bank %0d not open on row %0d", line.bank, line.row));
         legal = 1'b0;
       end
-      if (legal && cycle >= bank_act_cycle[line.bank] + MODEL_RCD && $urandom_range(
+      if (col_grant_serial && (grant != '0 || last_col_grant_cycle == cycle - 1)) legal = 1'b0;
+      if (legal && cycle >= bank_act_cycle[line.bank] + MODEL_RCD && col_phase(k) && $urandom_range(
               99
           ) < col_grant_percent) begin
         grant[k] = 1'b1;
+        last_col_grant_cycle = cycle;
         next.col[k].valid = 1'b1;
         next.col[k].req = c.req;
         next.col[k].tag = c.tag;
@@ -1362,6 +1378,105 @@ module chw_txq_tb #(
     cfg_sched.wr_low_wm = (QIDX_BITS + 1)'(QUEUE_DEPTH / 4);
   endtask
 
+  // Row hits of one bank behind column grants that come at a fixed period,
+  // so the window takes picks only at an even spacing. A read inserted into
+  // the full queue waits for the older ones, and once it is aged no younger
+  // read of its row may pass it.
+  task automatic scenario_offer_cadence();
+    int bank = 6;
+    col_grant_percent = 100;
+    row_grant_percent = 100;
+    cfg_sched.age_cap = 8'd16;
+    open_row(bank, 2);
+    fixed_line_valid = 1'b1;
+    fixed_read_line = make_line(bank, 2, 0);
+    read_percent = 100;
+    write_percent = 0;
+    total_requests = 1 << 30;
+    for (int round = 0; round < 6; round++) begin
+      int index;
+      int start;
+      int overtaken = 0;
+      col_grant_period = (round % 2) ? 8 : 4;
+      traffic_on = 1'b1;
+      repeat (300 + 3 * round) begin
+        fixed_read_line.col_pair = COL_PAIR_BITS'($urandom);
+        run_cycles(1);
+      end
+      index = reads.size();
+      traffic_on = 1'b0;
+      step_with_read(make_line(bank, 2, round));
+      traffic_on = 1'b1;
+      start = cycle;
+      while (!reads[index].done && cycle - start < 4000) begin
+        fixed_read_line.col_pair = COL_PAIR_BITS'($urandom);
+        run_cycles(1);
+      end
+      for (int r = index + 1; r < reads.size(); r++) begin
+        if (reads[r].done && (!reads[index].done || reads[r].done_cycle < reads[index].done_cycle))
+          overtaken++;
+      end
+      if (!reads[index].done) begin
+        fail($sformatf("read held off for 4000 cycles at a grant period of %0d, %0d younger passed",
+                       col_grant_period, overtaken));
+      end else if (overtaken > int'(cfg_sched.age_cap) + WINDOW_DEPTH) begin
+        fail($sformatf("read overtaken by %0d younger row hits at a grant period of %0d",
+                       overtaken, col_grant_period));
+      end else begin
+        $display("grant period %0d: read done %0d cycles after insert, overtaken by %0d",
+                 col_grant_period, cycle - start, overtaken);
+      end
+      traffic_on = 1'b0;
+      col_grant_period = 0;
+      wait_drained();
+    end
+    fixed_line_valid = 1'b0;
+  endtask
+
+  // Row hits of one bank on four lines, granted one burst every second
+  // cycle with the first candidate first. Reads of a line wait for each
+  // other in the window, so picks often find no slot waiting. The queue
+  // picks these reads oldest first, so only the window can reorder them, by
+  // fewer reads than it has slots.
+  task automatic scenario_window_order();
+    int bank = 6;
+    int worst = 0;
+    int start_read;
+    col_grant_percent = 100;
+    row_grant_percent = 100;
+    cfg_sched.age_cap = 8'd16;
+    open_row(bank, 2);
+    col_grant_serial = 1'b1;
+    fixed_line_valid = 1'b1;
+    fixed_read_line = make_line(bank, 2, 0);
+    read_percent = 100;
+    write_percent = 0;
+    total_requests = 1 << 30;
+    start_read = reads.size();
+    traffic_on = 1'b1;
+    repeat (3000) begin
+      fixed_read_line.col_pair = COL_PAIR_BITS'($urandom_range(3));
+      run_cycles(1);
+    end
+    traffic_on = 1'b0;
+    wait_drained();
+    col_grant_serial = 1'b0;
+    fixed_line_valid = 1'b0;
+    for (int r = start_read; r < reads.size(); r++) begin
+      int overtaken = 0;
+      for (int y = r + 1; y < reads.size(); y++) begin
+        if (reads[y].done_cycle < reads[r].done_cycle) overtaken++;
+      end
+      if (overtaken > worst) worst = overtaken;
+    end
+    if (worst >= WINDOW_DEPTH) begin
+      fail($sformatf("a read overtaken by %0d younger row hits", worst));
+    end else begin
+      $display("%0d reads, at most %0d younger reads finished before an older one",
+               reads.size() - start_read, worst);
+    end
+  endtask
+
   // Reset in mid-traffic, then an insert in the first cycle the queue accepts
   // one. What was in flight is dropped, so the checks cover only the traffic
   // after the reset, which goes to other rows.
@@ -1416,6 +1531,9 @@ module chw_txq_tb #(
     partial_percent = 30;
     uncorrectable_percent = 0;
     col_grant_percent = 60;
+    col_grant_period = 0;
+    col_grant_serial = 1'b0;
+    last_col_grant_cycle = -10;
     row_grant_percent = 50;
     banks_used = 6;
     rows_used = 3;
@@ -1515,6 +1633,8 @@ module chw_txq_tb #(
       "back_to_back": scenario_back_to_back();
       "line_order": scenario_line_order();
       "pre_beside_auto_pre": scenario_pre_beside_auto_pre();
+      "offer_cadence": scenario_offer_cadence();
+      "window_order": scenario_window_order();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
