@@ -127,7 +127,10 @@
 //   refresh_debt(pc, sid), refresh_round_mask(pc, sid), refresh_round_open(pc),
 //   refresh_window(pc, sid),
 //   refresh_next_due()              half of the next tREFI accrual, -1 in
-//                                   self-refresh
+//                                   self-refresh and before the count starts
+//   start_refresh_count()           refresh is enabled after initialization;
+//                                   with REFI_FROM_ENABLE the tREFI count
+//                                   waits for it after every device reset
 //   raa_count(pc, bank), arfm_level(), mr_value(address), now_half(),
 //   bank_open(pc, bank), power_state()
 //   backdoor_write(pc, bank, row, col, burst), backdoor_read(...), backdoor_written(...)
@@ -140,7 +143,8 @@ module hbm3_channel_model
   import hbm3_data_pkg::*;
 #(
     parameter int SID_BITS = 2,
-    parameter int CHANNEL  = 0
+    parameter int CHANNEL  = 0,
+    parameter bit REFI_FROM_ENABLE = 1'b0
 ) (
     input logic clk,
     input phy_cmd_t phy_cmd,
@@ -793,7 +797,7 @@ module hbm3_channel_model
   function automatic void reset_device();
     timing.reset();
     data_bus.reset();
-    ledger.reset(HALVES_PER_CYCLE * (frame + 1), int'(cfg.timing.refi));
+    ledger.reset(HALVES_PER_CYCLE * (frame + 1), int'(cfg.timing.refi), REFI_FROM_ENABLE);
     reset_mode_registers();
     act_stage = 0;
     power_entry_pending = 1'b0;
@@ -1104,6 +1108,10 @@ module hbm3_channel_model
 
   function automatic int refresh_window(int pc, int sid);
     return ledger.window_count(pc, sid, HALVES_PER_CYCLE * frame);
+  endfunction
+
+  function automatic void start_refresh_count();
+    ledger.start(HALVES_PER_CYCLE * frame);
   endfunction
 
   function automatic longint refresh_next_due();

@@ -23,6 +23,7 @@ package hbm3_refresh_pkg;
     longint next_accrual;
     longint frozen_remaining;
     bit frozen;
+    bit waiting_start;
 
     int raa[MAX_PCS][MAX_BANKS];
 
@@ -32,12 +33,15 @@ package hbm3_refresh_pkg;
       reset(0, 1);
     endfunction
 
-    function void reset(longint now, int refi_ck);
+    // With wait_start the count stands still until start(), as it does in
+    // self-refresh, with a whole tREFI to go
+    function void reset(longint now, int refi_ck, bit wait_start = 1'b0);
       refi_halves = 2 * longint'(refi_ck);
       last_accrual = now;
       next_accrual = now + refi_halves;
-      frozen = 1'b0;
-      frozen_remaining = 0;
+      frozen = wait_start;
+      frozen_remaining = wait_start ? refi_halves : 0;
+      waiting_start = wait_start;
       for (int pc = 0; pc < MAX_PCS; pc++) begin
         round_done_half[pc] = NEVER;
         for (int sid = 0; sid < MAX_SIDS; sid++) begin
@@ -91,14 +95,22 @@ package hbm3_refresh_pkg;
       refi_halves = halves;
     endfunction
 
+    // Refresh enabled after initialization
+    function void start(longint now);
+      if (!waiting_start) return;
+      waiting_start = 1'b0;
+      thaw(now);
+    endfunction
+
     function void freeze(longint now);
+      if (waiting_start) return;
       advance(now);
       frozen_remaining = next_accrual - now;
       frozen = 1'b1;
     endfunction
 
     function void thaw(longint now);
-      if (!frozen) return;
+      if (!frozen || waiting_start) return;
       next_accrual = now + frozen_remaining;
       last_accrual = next_accrual - refi_halves;
       frozen = 1'b0;

@@ -30,6 +30,7 @@ virtual class channel_proxy;
   pure virtual function int raa_count(int pc, int bank);
   // Half of the device's next tREFI accrual, -1 in self-refresh
   pure virtual function longint refresh_next_due();
+  pure virtual function void start_refresh_count();
   pure virtual function logic [7:0] mr_value(int address);
   pure virtual function void set_device_rfm(bit rfm, bit arfm);
   pure virtual function void set_raa_level(int level, int imt, int mmt, int dec);

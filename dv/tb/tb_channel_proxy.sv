@@ -82,6 +82,10 @@ module tb_channel_proxy
       return u_model.refresh_next_due();
     endfunction
 
+    function void start_refresh_count();
+      u_model.start_refresh_count();
+    endfunction
+
     function int raa_count(int pc, int bank);
       return u_model.raa_count(pc, bank);
     endfunction

@@ -190,7 +190,8 @@ module tb_hbmc
 
     hbm3_channel_model #(
         .SID_BITS(SID_BITS),
-        .CHANNEL (c)
+        .CHANNEL(c),
+        .REFI_FROM_ENABLE(1'b1)
     ) u_model (
         .clk(clk),
         .phy_cmd(phy_cmd[c]),
@@ -241,6 +242,23 @@ module tb_hbmc
     end
 
     initial channels[c] = u_proxy.make();
+  end
+
+  // The interface counts refresh obligations from the enable after
+  // initialization, which the pins do not show. The channel models start
+  // their tREFI count at the first STATUS read after a reset that shows
+  // INIT_DONE, so where refresh was enabled earlier they count late and never
+  // early.
+  bit refi_count_armed;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refi_count_armed <= 1'b1;
+    end else if (refi_count_armed && apb_done && !apb_if.pwrite &&
+                 apb_if.paddr == APB_ADDR_BITS'(REG_STATUS) &&
+                 (apb_if.prdata & STATUS_INIT_DONE) != 0) begin
+      refi_count_armed <= 1'b0;
+      foreach (channels[c]) channels[c].start_refresh_count();
+    end
   end
 
   // Masters, decoders and counters step on every rising edge. +CMD_TRACE
@@ -326,8 +344,11 @@ module tb_hbmc
   `include "tests/test_event_counts.svh"
   `include "tests/test_burst_poison.svh"
   `include "tests/test_refi_least.svh"
+  `include "tests/test_refpb_least.svh"
   `include "tests/test_checker_cases.svh"
   `include "tests/test_line_order.svh"
+  `include "tests/test_aged_pick.svh"
+  `include "tests/test_probe.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -140,6 +140,7 @@ task automatic run_named_test(string name);
     "burst_poison_nofill": test_burst_poison_nofill();
     "burst_poison_fill": test_burst_poison_fill();
     "refi_least": test_refi_least();
+    "refpb_least": test_refpb_least();
     "checker_starve": test_checker_starve();
     "checker_timing": test_checker_timing();
     "checker_power": test_checker_power();
@@ -149,6 +150,8 @@ task automatic run_named_test(string name);
     "line_order_fixed_read": test_line_order_fixed_read();
     "line_order_split": test_line_order_split();
     "line_order_random": test_line_order_random();
+    "aged_pick": test_aged_pick();
+    "probe": test_probe();
     default: run_review2_test(name);
   endcase
 endtask

@@ -638,7 +638,9 @@ task automatic test_grant_spill();
   apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
   init_zeroed(-1);
   t = standard_timing();
-  t.refi = 14'(1500);
+  // REFpb rounds run only above the round limit, which is 2,880 CK in the
+  // large build with the standard set
+  t.refi = 14'((refi_round_limit(t) < 1500) ? 1500 : refi_round_limit(t) + 100);
   grant_update(t, 8'h00);
   from_index = decoders[0].log.size();
   for (int n = 0; n < 600; n++)

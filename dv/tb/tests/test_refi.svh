@@ -9,6 +9,20 @@ localparam int REFI_LATENCY_CK = 536;
 localparam int REFI_MAX_POSTPONED = 8;
 localparam int REFI_MAX_PER_WINDOW = 9;
 
+// Round limit F of the specification, rounded down to whole CK. REFpb mode
+// sends REFpb rounds only where tREFI is above it and refreshes as REFab
+// mode does at or below it.
+function automatic int refi_round_limit(timing_t t);
+  int sids;
+  int close_halves;
+  sids = 1 << SID_BITS;
+  close_halves = 2 * (int'(t.wl) + 2) + int'(t.wr_h);
+  if (int'(t.ras_h) > close_halves) close_halves = int'(t.ras_h);
+  return 32 * sids * int'(t.rrefd) +
+      (sids - 1) * ((int'(t.rfcpb) > 2 * int'(t.rrefd)) ? int'(t.rfcpb) - 2 * int'(t.rrefd) : 0) +
+      int'(t.rfcpb) + (close_halves + int'(t.rp_h)) / 2 + int'(t.rfcab) + 64 * sids + 31;
+endfunction
+
 function automatic bit refi_change_legal(int from_ck, int to_ck);
   return from_ck >= REFI_LATENCY_CK && to_ck >= REFI_LATENCY_CK;
 endfunction
@@ -221,7 +235,9 @@ endtask
 
 // +PER_BANK selects REFpb mode, +LONG and +SHORT the two tREFI in CK and
 // +URGENT the urgency level. The cut and the return both land mid-round in
-// REFpb mode and late in the interval in REFab mode.
+// REFpb mode and late in the interval in REFab mode. A short tREFI at or
+// below the round limit makes REFpb mode refresh as REFab mode does, so the
+// return is then timed as in REFab mode and no REFpb may go out meanwhile.
 task automatic test_refi_change();
   int per_bank;
   int long_ck;
@@ -235,8 +251,14 @@ task automatic test_refi_change();
   int repeats;
   int excess;
   int most_in_window;
+  int round_limit;
+  bit short_rounds;
+  int short_refpb;
+  int short_refab;
   longint start_half;
   longint cut_half;
+  longint short_from;
+  longint short_to;
   per_bank = 0;
   long_ck  = 8000;
   short_ck = 2000;
@@ -263,17 +285,26 @@ task automatic test_refi_change();
   start_half = HALVES_PER_CYCLE * cycle;
   worst = 0;
 
+  round_limit = refi_round_limit(channel_timing[0]);
+  short_rounds = short_ck > round_limit;
+
   // Long tREFI, then the cut
   run_and_watch_debt(2 * long_ck / CK_PER_CYCLE, phase_worst);
   if (phase_worst > worst) worst = phase_worst;
   refi_wait_change_point(per_bank, long_ck / CK_PER_CYCLE, "cut of tREFI", worst);
   refi_commit(short_ck);
   cut_half = HALVES_PER_CYCLE * cycle;
+  short_from = cut_half + HALVES_PER_CYCLE * 8;
   run_and_watch_debt(6 * short_ck / CK_PER_CYCLE, phase_worst);
   if (phase_worst > worst) worst = phase_worst;
 
-  // Back to the long tREFI
-  refi_wait_change_point(per_bank, short_ck / CK_PER_CYCLE, "return of tREFI", worst);
+  // Back to the long tREFI. The commit comes a few cycles before the
+  // STATUS read that shows it, and the round limit follows it within four
+  // cycles, so 8 cycles after that read also cover a REFpb granted just
+  // before and still on its way to the pins.
+  refi_wait_change_point(per_bank && short_rounds, short_ck / CK_PER_CYCLE, "return of tREFI",
+                         worst);
+  short_to = HALVES_PER_CYCLE * cycle;
   refi_commit(long_ck);
   run_and_watch_debt(2 * long_ck / CK_PER_CYCLE, phase_worst);
   if (phase_worst > worst) worst = phase_worst;
@@ -293,6 +324,18 @@ task automatic test_refi_change();
     $display("tb_hbmc: channel %0d: %0d REFab and %0d REFpb from the first change", c,
              decoders[c].count(DEC_REFAB, -1, start_half, ALL_TIME),
              decoders[c].count(DEC_REFPB, -1, start_half, ALL_TIME));
+  short_refpb = 0;
+  short_refab = 0;
+  foreach (decoders[c]) begin
+    short_refpb += decoders[c].count(DEC_REFPB, -1, short_from, short_to);
+    short_refab += decoders[c].count(DEC_REFAB, -1, short_from, short_to);
+  end
+  $display("tb_hbmc: round limit %0d CK, at the short tREFI %0d REFab and %0d REFpb", round_limit,
+           short_refab, short_refpb);
+  if (per_bank && !short_rounds && short_refpb != 0)
+    tb_fail($sformatf("%0d REFpb at tREFI %0d CK, at or below the round limit %0d CK",
+                      short_refpb, short_ck, round_limit));
+  if (short_refab + short_refpb == 0) tb_fail("no refresh at the short tREFI");
   if (worst > REFI_MAX_POSTPONED) tb_fail($sformatf("refresh debt reached %0d", worst));
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
   if (excess != 0)
