@@ -446,21 +446,29 @@ Refresh obligations
 
 Every SID of a PC owes one REFab equivalent per tREFI, counted in the CK that
 the device spends outside self-refresh and starting when refresh is enabled
-after initialization. A REFab pays one for every SID of its PC, and a REFpb
-pays for its SID only with the REFpb that completes the round of 16 banks. No
-SID ever has more than 8 postponed or 8 pulled in, and at most 9 are paid for a
-SID in any rolling tREFI. In REFpb mode a REFab also appears on the pins
-whenever a SID falls 7 tREFI behind, and in the catch-up after power-down or
-self-refresh. On a device that ignores RFM at the current ARFM level, a bank at
-RAAMMT is relieved by REF alone. While every SID of its PC can pay for a
-REFab, pulled in if need be, every bank of the PC is closed and the REFab
-appears on the pins. While some SID cannot pay (8 pulled in, or 9 in its
-rolling tREFI), only ACT to the bank at RAAMMT waits, and the other banks
-serve requests as usual. A row that an ACT opened gets its first RD or WR before
-such a relief, or an RFMpb of its bank, closes it, unless a refresh obligation
-needs the bank first (REFab urgency, the REFpb fallback or urgent rounds, a
-wake payment or the hold before a reconfiguration). A REFab that such an
-obligation brings then also relieves the bank.
+after initialization. Refresh is enabled when the initialization commits its
+timing set, which is the cycle after tMOD has passed from the grant of the last
+MRS of the initialization. It counts from cycle g + 2 + ceil((tMOD - 4) / 3),
+where g is the cycle in which that MRS is granted (g + 6 with the standard
+set), provided the data path is idle by then, as it is at initialization. A
+REFab pays one for every SID of its PC, and a REFpb pays for its SID only with
+the REFpb that completes the round of 16 banks. No SID ever has more than 8
+postponed or 8 pulled in, and at most 9 are paid for a SID in any rolling
+tREFI. REFpb mode sends REFpb rounds only where tREFI is above the round limit
+that the specification gives (1,092 CK in the small build and 2,880 CK in the
+large one with the standard set), and at or below it every tREFI is paid with a
+REFab, as in REFab mode but urgent from 7 postponed at the latest. Above the
+limit a REFab also appears on the pins whenever a SID falls 7 tREFI behind, and
+in the catch-up after power-down or self-refresh. On a device that ignores RFM
+at the current ARFM level, a bank at RAAMMT is relieved by REF alone. While
+every SID of its PC can pay for a REFab, pulled in if need be, every bank of
+the PC is closed and the REFab appears on the pins. While some SID cannot pay
+(8 pulled in, or 9 in its rolling tREFI), only ACT to the bank at RAAMMT waits,
+and the other banks serve requests as usual. A row that an ACT opened gets its
+first RD or WR before such a relief, or an RFMpb of its bank, closes it, unless
+a refresh obligation needs the bank first (REFab urgency, the REFpb fallback or
+urgent rounds, a wake payment or the hold before a reconfiguration). A REFab
+that such an obligation brings then also relieves the bank.
 
 A committed tREFI takes effect in the cycle of the commit and keeps the CK
 counted since the last charge. If that count is below the new tREFI, the next
@@ -486,14 +494,15 @@ start 4,000 CK after a charge at tREFI 5,571 CK:
 
 The limits above hold for every tREFI of at least the REFab latency that the
 specification gives (536 CK with the standard set), in both modes and across
-any change between such values. An update that starts while a SID of a PC is
-at 7 postponed waits until a REFab, sent in either mode, brings that SID to 6,
-and no SID leaves an update above 7. A tREFI below that latency is accepted,
-but the limits are not guaranteed. A charge past 8 postponed or a tenth
-payment in one tREFI then sets REFRESH_ALARM for the PC. Below tRFCab a
-REFab takes longer than a tREFI, so the debt never falls below 7 and an update
-of the channel, also one that would raise tREFI, never starts. Only a reset
-recovers from such a setting.
+any change between such values, and at every such tREFI a queued request is
+picked within the wait that the specification gives. An update that starts
+while a SID of a PC is at 7 postponed waits until a REFab, sent in either mode,
+brings that SID to 6, and no SID leaves an update above 7. A tREFI below that
+latency is accepted, but the limits are not guaranteed. A charge past 8
+postponed or a tenth payment in one tREFI then sets REFRESH_ALARM for the PC.
+Below tRFCab a REFab takes longer than a tREFI, so the debt never falls below 7
+and an update of the channel, also one that would raise tREFI, never starts.
+Only a reset recovers from such a setting.
 
 Data on the pins
 ----------------

@@ -95,7 +95,7 @@ Identification and control
      - REQ [8]
      - W1P
      - 0
-     - change every channel to LEVEL. RAA_EN must be set for the current level first, because without it no RAA is counted and the device's counters can still hold earlier ACTs when MR8 is written
+     - change every channel to LEVEL. RAA_EN must have held the bit of the current level since that level took effect (at initialization or by the ARFM change to it), because without it no RAA is counted and the device's counters can still hold earlier ACTs when MR8 is written
    * - 0x020
      - IRQ_STATUS
      - one bit per event class [11:0]
@@ -163,13 +163,13 @@ Scheduler and refresh
      - PER_BANK [0]
      - RW
      - 0
-     - REFpb mode
+     - REFpb mode. Where T_REFI is at or below the round limit *F* (see T_REFI), refresh is by REFab, as in REFab mode
    * -
      -
      - URGENT [7:4]
      - RW
      - 4
-     - postponed REFab equivalents at which refresh turns urgent and a channel in power-down wakes to refresh; values above 8 act as 8
+     - postponed REFab equivalents at which refresh turns urgent and a channel in power-down wakes to refresh; values above 8 act as 8, and in REFpb mode at or below the round limit values above 7 act as 7
    * -
      -
      - DEV_RFM [8], DEV_ARFM [9]
@@ -409,7 +409,7 @@ offset    register     bits      reset    meaning
 0x178     T_POWER_UP   [19:0]    200      cycles from the RESET_n release to the first MRS
 ========  ===========  ========  =======  =====================================
 
-T_REFI must be at least the REFab latency *L* that the specification gives under Refresh and refresh management, 6 + max(tRAS, max(tRCDRD, tRCDWR) + 24 + 8 x max(tCCDS, tCCDL) + max(tRTW, WL + 2 + tWTRL) + WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9 CK, which is 536 CK with the reset values. The registers accept a smaller value, but the refresh limits and the progress of queued requests are then not guaranteed.
+T_REFI must be at least the REFab latency *L* that the specification gives under Refresh and refresh management, 6 + max(tRAS, max(tRCDRD, tRCDWR) + 24 + 8 x max(tCCDS, tCCDL) + max(tRTW, WL + 2 + tWTRL) + WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9 CK, which is 536 CK with the reset values. The registers accept a smaller value, but the refresh limits and the progress of queued requests are then not guaranteed. In REFpb mode REFpb rounds are sent only where T_REFI is above the round limit *F* that the specification gives in the same section, and at or below it refresh runs as in REFab mode. With the reset values *F* is 1,092 CK in the small build and 2,880 CK in the large one.
 
 T_POWER_UP is not part of the set that an UPDATE commits. Initialization takes it when software sets INIT_REQ, so it must be written before that. The first MRS of each channel then goes out no earlier than T_POWER_UP cycles after ``phy_reset_n`` rises.
 

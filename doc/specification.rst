@@ -232,7 +232,8 @@ candidate.
 P1 leaves out the entry in its own column-offer register, the bank of its own
 ACT-offer register and the row candidate's bank from its offers, and the bank
 of a PRE in the row candidate from its PRE choices. P1 cannot see in its own
-cycle whether the held offer is taken, so its fresh choice never repeats it.
+cycle whether the held offer is taken, so while the window can take a pick its
+fresh choice never repeats it.
 The banks of ACT offers and of an ACT candidate are closed, so the PRE
 searches skip them anyway. The PRE searches take the candidate's bank from a
 one-hot register that is loaded with the row candidate, because the
@@ -242,15 +243,22 @@ hits therefore refills the window in every cycle, because the line taken in
 cycle n is not offered again in n, and an ACT or PRE in flight is not offered
 a second time while its grant is on the way.
 
-The column-offer register loads the fresh choice in every cycle, so an offer
-that is not taken alternates with the next best entry until one of them is
-taken. We first kept an untaken column offer, as the ACT offers do, but an
-offer kept while the window was full went in later with a stale bank-group
-preference, and sequential reads lost about five points of data-bus use in
-the small build. An ACT offer that is neither taken nor dropped stays in its
-register, also while its bank is not ready yet, unless a ready or an aged one
-comes up, because ACT offers wait for the bank timers rather than for the
-window.
+The column-offer register loads the fresh choice in every cycle. While the
+window is full or the queue is quiesced, no pick can be taken, and the fresh
+choice keeps the held entry among its candidates, so the offer stays unless an
+entry that outranks it comes up. Both conditions come from registers. If the
+held entry were left out there too, an untaken offer would alternate with the
+next best entry. A window that frees a slot every fourth cycle (two RD of a
+line at tCCDS 6 CK) would then always take the worse of the two, and the
+oldest aged request could wait for as long as other ready entries kept coming.
+The column offer is not simply held in its register, as an ACT offer is,
+because an offer held while the window was full would go in later with a stale
+bank-group preference, which costs sequential reads about five points of
+data-bus use in the small build. An offer that the window could take but that
+lost to the other queue's offer is left out of the next choice, as a taken one
+is, and the batch rules below decide how long it can lose in this way. An ACT offer that is neither taken nor dropped stays in its register,
+also while its bank is not ready yet, unless a ready or an aged one comes up,
+because ACT offers wait for the bank timers rather than for the window.
 
 An offer can be a cycle old when P2 sees it. P2 drops it by a select on
 registered per-entry or per-bank bits, never by a new search:
@@ -366,20 +374,25 @@ The pick is FR-FCFS: requests past the age cap, then row hits, then the oldest,
 by an age matrix. Among row hits, and also among aged ones, a request is
 preferred whose bank group has no request in the window and whose SID is that
 of the request being issued. A request that has waited 255 cycles, the most the
-age counter holds, goes first regardless. Writes start when the write queue
-reaches its high watermark or no read is eligible, and stop at the low
-watermark. A request past the age cap stays eligible outside its batch, and so
-does a write that a read waits for, so no batch holds a request for longer
-than the age cap.
+age counter holds, goes first in its queue regardless. Writes start when the
+write queue reaches its high watermark or no read is eligible, and stop at the
+low watermark. A request past the age cap stays eligible outside its batch, and
+so does a write that a read waits for. An aged read also ends a write batch
+below the high watermark. Between two aged offers the batch wins, so while
+writes keep the write queue at or above its high watermark an aged read waits
+for as long as they do.
 
 The window holds four requests and offers up to two bursts per cycle from two
 candidate registers, so the two bursts of a line can be interleaved with
-another line. Two bursts of one PC can go 2 CK apart only if they are in one SID
-and in two bank groups, because tCCDL is 4 CK and tCCDR is 3 CK. A register that
-frees up beside a busy one therefore loads only such a partner and otherwise
-stays empty, which costs nothing, since any other request would wait as long.
-In the large build random reads spread over four SIDs, and without this rule
-most pairs were in two SIDs and the window was full of bursts 4 CK apart.
+another line. Two bursts of one PC can go 2 CK apart only if they are in one
+SID and in two bank groups, because tCCDL is 4 CK and tCCDR is 3 CK. A
+register that frees up beside a busy one therefore loads only such a partner
+and otherwise stays empty, which costs nothing, since any other request would
+wait as long. The rule also covers a pick loaded straight into the register.
+The packer grants the first register first when the two bursts cannot pair, so
+a younger request there would keep passing the older one. In the large build
+random reads spread over four SIDs, and without this rule most pairs were in
+two SIDs and the window was full of bursts 4 CK apart.
 
 The row command is chosen by class, highest first: PRE of a bank that refresh
 holds, PRE for an aged request of another row, ACT for an aged request, ACT for
@@ -504,11 +517,15 @@ below) is then at most::
 
    W_REFI = ceil((W + R) x tREFI / (tREFI - 3 x R))
 
-where tREFI is larger than 3 x R. Where it is not, the rounds and REFab of
-one charge can take a whole tREFI, refresh may never let the request's ACT
-through, and no bound is stated. The large build at tREFI 1,500 CK is such a
-case (3 x R is 2,619 CK there). W_REFI also covers REFab urgency in REFab mode
-and the REFab of the REFpb fallback, which take the place of a round in R.
+where tREFI is larger than 3 x R. REFpb mode sends REFpb rounds only above
+the round limit *F* of `Refresh and refresh management`_, which is at least
+3 x R, so W_REFI holds wherever rounds run. Where tREFI is not larger than
+3 x R, the refresh work of one charge can fill a tREFI, and a queued
+request's wait has the bound given there under the progress of requests, in
+REFab mode and in REFpb mode, which refreshes as REFab mode does at such a
+tREFI. The large build at tREFI 1,500 CK is such a case (3 x R is 2,619 CK
+and *F* 2,880 CK there). W_REFI also covers REFab urgency in REFab mode and
+the REFab of the REFpb fallback, which take the place of a round in R.
 
 RAA relief, described under `Refresh and refresh management`_, adds one
 relief to the wait. A relief lets the last row opened take its column
@@ -572,10 +589,12 @@ computed from the live timing set, with W_RAA in place of W once a bank of
 the PC has been at RAAMMT (``refresh_txq_act_block`` not zero) or a REFab or
 RFMab of the PC has been in the grant broadcast during the wait or in the
 ceil(tRFCab / 3) cycles before it. Where tREFI is not larger than 3 x R the
-checker is silent. With the standard set W_REFI is 3,139 cycles in the large
-build and 734 in the small one (7,898 and 3,353 with W_RAA), and at tREFI
-1,500 CK it is 1,884 cycles in the small build (4,340 with W_RAA) while the
-large build has no bound. A backlog after self-refresh is paid by catch-up
+checker is silent, because the bound there is the one on a queued request,
+which the top-level tests check. With the standard set W_REFI is 3,139 cycles
+in the large build and 734 in the small one (7,898 and 3,353 with W_RAA), and
+at tREFI 1,500 CK it is 1,884 cycles in the small build (4,340 with W_RAA),
+while the large build refreshes with REFab there in either mode and has the
+queued-request bound only. A backlog after self-refresh is paid by catch-up
 REFab in idle moments and by the wake payment, which the checker sees as
 REFab, and the write batches are outside the count because the other queue
 is then not empty. The tests
@@ -1053,13 +1072,38 @@ REFpb alone cannot always keep up. Each REFpb takes its own tRREFD slot and
 each completed round waits tRFCpb, so the rounds of the S SIDs of a PC need
 S x (16 x tRREFD + tRFCpb) CK of every tREFI even on an idle PC. That is
 1,456 CK in the large build and 364 CK in the small one with the standard set.
-At tREFI 1,500 CK, for example, a SID under steady row-hit traffic falls
-further behind every tREFI. We therefore fall back to REFab in REFpb mode. When
-the debt of any SID of a PC reaches 7 tREFI, every bank of the PC is held, the
-open banks are precharged and a REFab is offered as soon as they are closed.
-It pays every SID of the PC and restarts their rounds, and REFpb resumes with
-the next REFpb pick. Note that at URGENT 8 in REFpb mode every obligation is
-paid by this fallback, because the urgent rounds would start only above it.
+Because tRREFD spans the channel, the two PCs also share the REFpb slots, and
+an urgent REFpb candidate keeps every ACT of its PC out. REFpb mode therefore
+sends REFpb rounds only where tREFI is above the round limit *F*, in CK of the
+live timing set::
+
+   F = 32 x S x tRREFD + (S - 1) x max(0, tRFCpb - 2 x tRREFD) + tRFCpb
+       + max(tRAS, WL + 2 + tWR) + tRP + tRFCab + 64 x S + 31
+
+At or below *F* a PC in REFpb mode refreshes exactly as in REFab mode, at the
+urgency level but from 7 tREFI at the latest, where the fallback below would
+pay, and its rounds start again once a commit raises tREFI above *F*. The limit
+is summed in registers and follows a commit within four cycles. *F* is at least
+three times the charge term *R* of the wait bound in `Command pipeline`_,
+because 64 x S + 31 covers the rounding of *R*'s terms to cycles, so rounds run
+only where the refresh work of one charge is shorter than a tREFI. Below *F*
+the rounds of one charge, together with a REFab of the fallback described next,
+can take a whole tREFI. A REFab restarts the rounds that it interrupts, so
+their REFpb pay nothing while they still keep the ACTs out. For example, with
+tRREFD 24 CK and tRFCpb 165 CK a round of the small build takes 549 CK, nearly
+all of a tREFI of 583 CK. With the standard set *F* is 1,092 CK in the small
+build and 2,880 CK in the large one, and with tRREFD 24 CK, tRFCpb 165 CK and
+tRFCab 419 CK it is 1,516 CK and 4,363 CK.
+
+Above *F* a SID under steady row-hit traffic can still fall behind, so we fall
+back to REFab in REFpb mode. When the debt of any SID of a PC reaches 7 tREFI,
+every bank of the PC is held, the open banks are precharged and a REFab is
+offered as soon as they are closed. No REFpb is offered while the banks are
+held for it, as for every all-bank hold of an obligation, so a PC that enters
+REFpb mode at 8 postponed still pays within the tREFI. The REFab pays every SID
+of the PC and restarts their rounds, and REFpb resumes with the next REFpb
+pick. Note that at URGENT 8 in REFpb mode every obligation is paid by this
+fallback, because the urgent rounds would start only above it.
 
 An all-bank hold (REFab urgency, the fallback, the wake payment and the
 reconfiguration hold) spares a row that was opened and not yet used for its
@@ -1102,7 +1146,8 @@ some SID of the PC has nine payments in its rolling window. That wait ends
 within one tREFI, and it needs a SID that has paid ahead, which REFpb does by
 no more than the rest of one round.
 
-Requests also progress at every tREFI of at least *L*. The worst case is a PC
+Requests also progress at every tREFI of at least *L*, in both modes. In
+REFab mode, and in REFpb mode at or below *F*, the worst case is a PC
 whose debt stays at 8 (URGENT 8), which is held from each charge until its
 REFab, at most *L* later, and then waits out tRFCab. A row opened before the
 hold reaches the queue serves its request, because the request is picked within
@@ -1120,6 +1165,19 @@ PC. With the standard set at tREFI 536 CK and AGE_CAP 64 that is
 64 + 64 x 358 = 22,976 cycles in the small build and 64 + 128 x 358 =
 45,888 cycles in the large one. The bound is loose, because it allows one
 line per two tREFI where the free time usually takes several ACTs.
+
+In REFpb mode above *F*, tREFI is larger than 3 x *R*, so the oldest aged
+request of a queue is picked within W_REFI of becoming the oldest
+(`Command pipeline`_, with W_RAA in place of W once a bank of the PC has been
+at RAAMMT). Each PC then serves at least one line in every W_REFI cycles, and
+a queued request is picked within
+
+   AGE_CAP + 2 x Q x W_REFI
+
+cycles of its insert. With the standard set at tREFI 5,571 CK that is
+64 + 64 x 734 = 47,040 cycles in the small build and 64 + 128 x 3,139 =
+401,856 cycles in the large one. Every tREFI of at least *L* thus has a bound
+in both modes.
 
 Software must keep tREFI at or above *L*, and the registers do not check it.
 Below *L* refresh runs by the same rules, but neither the limits nor the

@@ -16,7 +16,12 @@ HBM3 channel model (``dv/models``)
    One instance per channel. It decodes the row and column truth tables, keeps
    time in halves, and checks bank state, every timer of :doc:`interface`, the
    Table 32 pairings, CA parity (driving AERR), RAA per bank, and the refresh
-   ledger per SID with the REFpb rounds. It stores data, applies write DBIac and
+   ledger per SID with the REFpb rounds. In the top-level testbench the ledger
+   starts its tREFI count at the first STATUS read after a reset that shows
+   INIT_DONE, because the pins do not show when refresh is enabled after
+   initialization. Where refresh was enabled earlier, during training at
+   initialization for example, the count starts late by that gap, which
+   eases the postponement check by at most that much. It stores data, applies write DBIac and
    drives reads with DBIac and its state resets, and checks write DPAR. It
    checks the ECC pins of every write burst as driven against its own
    RS(34,32) encoder of the DQ message after DBI decode, or against zero while
@@ -114,7 +119,7 @@ Test levels
      - burst types and sizes, W leading and lagging, ROB pressure, exclusive pairs and R4, DECERR, SLVERR after an uncorrectable fill, beats poisoned only by their own halves, initialization fill, reset in traffic, random traffic
    * - ``txq.list``
      - ``chw_txq``
-     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reads and a write of one line behind a full window in both batches, reset
+     - random traffic, RMW, hot spots, the merge race of R1, the interlock of R3, starvation of S2, an aged write against young read hits, merges into settled entries, the activate order of a batch, quiesce, latency, a page-hit read inserted as a refresh hold on its bank falls, reads and a write of one line behind a full window in both batches, column grants at a fixed period of 4 and 8 cycles behind a stream of younger row hits (``txq_offer_cadence_*``), grants of the first candidate register first (``txq_window_order_*``), reset
    * - ``cmd.list``
      - ``chw_slot_pack`` with two ``chw_bank_timer``
      - the rounding corner cases, tFAW, every Table 32 pairing, tRREFD across PCs, REF beside a column command, MRS spacing, power commands, throughput, random sources; also run into the channel model
@@ -130,6 +135,9 @@ Test levels
    * - ``top.list``
      - ``chw_hbmc`` with one channel model per channel
      - both builds: traffic, ordering, RMW, ECC on and off and switched by updates, exclusive, DBI and DPAR, streaming at RL 16 to 18, reset, registers, latency, timing corner cases, acceptance runs, refresh and ARFM, and commands that meet in the grant stage (a timing-set commit with an ACT and a REFab waiting, reopening after auto-precharge, turnarounds of one PC, RAAMMT while RFM cannot go, MRS against a REFab, power-down entry against a read, a spilled ACT against the other PC), tREFI cut and restored under traffic in both refresh modes, reset with every port in mid-transfer followed by accesses from the first cycle after it, auto-precharge while a later hit of the row is already in the issue window, an APB write on each of the first edges after the reset release, poison per 32 B burst with and without the fill, traffic at the least tREFI, and reads of one line behind a full issue window with writes racing them
+   * - ``refpb_least.list``
+     - ``chw_hbmc``
+     - both builds: random traffic in REFpb mode at the least tREFI of timing sets whose REFpb round takes most of tREFI and of the standard set, at URGENT 1, 2 and 4 and 50 and 100 CK above the least tREFI
    * - ``train_unit.list``
      - ``chw_train`` with the command and data paths and the channel model
      - the eye example with DBI off, read, write and both, single DBI pins slow on reads and on writes, per-group eyes with and without DBI, DPAR, ECC off, RAA at RAAMMT, the alignment with and without DERR noise and from start codes on either side of an edge against a phase detector that repeats every CK, window limits at RL 16, 40 and 63, DESKEW_LENGTH and DESKEW_GAP written during a sweep, zero steps, requests at initialization, interlocks with updates and with power entries that training work reaches a cycle late, reset
@@ -145,6 +153,9 @@ Test levels
    * - ``sched.list``
      - ``chw_hbmc``
      - both builds: bank-conflict storms, read and write mixes with turnarounds, slow timing sets, urgent REFpb on every bank, page-hit latency after a storm, starvation, a conflicting read under urgent REFpb against a bound computed from the registers, resets in each
+   * - ``aged.list``
+     - ``chw_hbmc``
+     - both builds: the wait of the oldest aged read and write under an even column cadence, seen from the frame, against the specification's bound W
    * - ``review.list``
      - ``chw_hbmc``
      - both builds: a second ARFM request swept across a running change, reads after SRX and after a deskew sweep with read and write DBI on, the power-up wait at a programmed T_POWER_UP, dense collisions on a few lines alone (also with FIXED write bursts kept) and across updates, power states and ARFM changes (also with updates that raise tRTW), MR1 and MR2 out of range at INIT_REQ and UPDATE, initialization at the edge latencies, shadow writes while an update runs, a second update request while the first waits for a running refresh, and CTRL after a refused INIT_REQ, and runs that the queue and training checkers once stopped (``checker_*``)
@@ -286,16 +297,14 @@ check every refresh obligation as in every other test.
 15-beat write on each port every 1,000 cycles, and the ``_u7`` runs repeat
 the REFab runs at URGENT 7.
 
-At 536 CK the REFab runs at URGENT 8 fail (marked xfail, see the README's
-known issues). The channel models report 9 postponed refreshes exactly on a
-charge of the model, 942 + k x 536 CK in the small build (CK 56,686 and
-6,302) and 996 + 8 x 536 CK in the large one, because the model counts
-tREFI from the device reset and the controller from refresh enable. The
-REFpb run and the URGENT 7 runs pass with a largest debt of 8, no
-REFRESH_ALARM and at most 2 payments in a rolling tREFI. Their worst waits
-are 1,592 cycles (REFpb), 487 and 1,233 cycles (URGENT 7, small) and 886
-cycles (URGENT 7, large) against bounds of 22,997 and 45,909 cycles for one
-line.
+At 536 CK every run passes with a largest debt of 8 at URGENT 8 in REFab
+mode and 7 otherwise, no REFRESH_ALARM and at most 2 payments in a rolling
+tREFI. REFpb mode refreshes as REFab mode does at this tREFI, which is below
+the round limit *F*. The worst read waits in the small build are 834 cycles
+(REFab), 700 cycles (REFpb and URGENT 7) and 1,427 and 1,043 cycles with the
+15-beat writes, against a bound of 22,997 cycles for one line.
+In the large build they are 551 cycles (REFab) and 696 cycles (URGENT 7)
+against 45,909.
 
 On f5fc6ad, whose specification gave *L* as 457 CK, every run at 457 CK
 failed. In the small build a read opened at cycle 1,467 passed its bound of
@@ -305,6 +314,116 @@ stalled at cycle 21,622, and the large build passed 8 postponed refreshes on
 every channel at CK 4,652. The same RTL at 486 CK passed the REFpb run with
 the writes, twelve open per port, at a worst read wait of 20,769 cycles
 against 20,821.
+
+``top_refpb_least_*`` run REFpb mode at URGENT 2 at the least tREFI of
+their timing set, which the test computes from the live set. Set 1 is the
+standard set with tRREFD 24 CK, tRFCpb 165 CK, tRFCab 419 CK and tXS 424 CK,
+so a SID's round of 16 REFpb takes 549 of the 583 CK of tREFI. Set 2 adds
+RL 63, WL 10, tRCDRD and tRCDWR 48 and tRTW 56 to it. The set is installed
+by an update after initialization. Each port keeps four random requests
+waiting, 64 B lines and single narrow beats with 45% writes, on three rows of
+three banks. The checks are those of ``top_refi_least_*`` without the
+rolling-window count from the log, which the channel models make themselves.
+The bound takes ceil(RL / 3) from the live set. A request past its bound
+stops the run and prints the last ACT, RD and WR of every PC. The bound is
+the one for tREFI at or below the round limit *F*, so the test also computes
+*F* and stops with an error where tREFI is above it. The small runs send
+traffic for 15,000 cycles and the large ones for 8,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Set
+     - URGENT
+     - tREFI
+   * - ``top_refpb_least_small``
+     - small
+     - 1
+     - 2
+     - least
+   * - ``top_refpb_least_u1_small``, ``_u4_small``
+     - small
+     - 1
+     - 1, 4
+     - least
+   * - ``top_refpb_least_above50_small``, ``_above100_small``
+     - small
+     - 1
+     - 2
+     - least + 50 CK, + 100 CK
+   * - ``top_refpb_least_set2_small``
+     - small
+     - 2
+     - 2
+     - least
+   * - ``top_refpb_least_standard_small``
+     - small
+     - standard
+     - 2
+     - least
+   * - ``top_refpb_least_large``
+     - large
+     - 1
+     - 2
+     - least
+   * - ``top_refpb_least_standard_large``
+     - large
+     - standard
+     - 2
+     - least
+
+Every run passes with a largest debt of 2 (1 at URGENT 1, 4 at URGENT 4), no
+REFRESH_ALARM and worst waits of 386 to 832 cycles in the small build and 550
+to 967 cycles in the large one, against bounds of 22,997 to 29,269 and 45,909
+to 49,877 cycles for one line. On 1997245 every run of sets 1 and 2 stopped
+with a request past its bound while the standard set passed. In the small
+build one PC or both sent no ACT after CK 7,674 to 15,783, and in the large
+build every PC stopped by CK 4,813.
+``top_probe_*`` draw a whole configuration from their seed. The timing set
+is the standard one or random within the register ranges, with the device's
+own relations kept (tRC covers tRAS + tRP, tRFCab covers tRFCpb, tXS is
+tRFCab + 10 CK, the auto-precharge fields match the row timings, and tRTW
+is at least RL - WL + 4 for the data bus). tREFI is the set's *L* plus 0 to
+20 CK or 0 to 300 CK, or 3,000 to 8,000 CK, which ``+LONG`` always takes,
+and ``+NEAR_F`` takes the round limit *F* plus 0 to 300 CK. ``+CROSS_F``
+commits a tREFI on the other side of *F* half way through the traffic, and
+the bounds then take the larger tREFI. The set starts at the standard tREFI
+and the drawn one is committed after initialization. The mode is REFab,
+REFpb, or a switch every 1,500 to 4,000 cycles, at URGENT 1 to 7 (8 is drawn
+in REFpb mode only). Every port sends
+reads only, writes only or a mix to 1 to 3 banks and rows, or to 4 or more
+banks and up to 64 rows, mostly 64 B lines with some narrow beats and short
+INCR bursts, and keeps 2 to 8 or 16 to 48 bursts open, for 12,000 cycles
+in the small build and 6,000 in the large one. Every burst must end within
+the progress bound of the specification at its tREFI, AGE_CAP + 2Q x
+ceil(2 x tREFI / 3) cycles plus the port's share as in ``top_refi_least_*``,
+and with REFpb above the round limit *F* also within AGE_CAP + 2Q x W_REFI.
+In REFab mode with reads alone, where tREFI is above 3R, a read must also
+end within the line bound AGE_CAP + ceil(2 x tCCDL x Q / 3) + W widened by
+the charges it can meet, (bound + R) x tREFI / (tREFI - 3R), plus the
+port's share. The refresh limits are checked as in ``top_refi_least_*``,
+and the channel models and the reference model check every command and
+response. Writes are posted, so the testbench sees a write's wait only up
+to its BRESP, and the wait of the oldest aged write in its queue is left to
+the queue's checker. Each log prints the draw, so a failing seed can be
+repeated with the plusargs that override it.
+
+On 1997245 about 200 small and 11 large runs were made, and every seed
+kept in the list fails there. Most failures were a request past the
+progress bound in REFpb mode, or after a switch into it, where the REFpb
+rounds of one charge take most of a tREFI. The kept seeds show writes alone
+on 14 banks at L + 17 CK (seed 11), L + 182 CK with a round of 642 CK in a
+tREFI of 911 CK (seed 30), a switch from REFab at URGENT 7 into REFpb after
+which no column command issues (seed 106), a switching run with 23 bursts
+open (seed 121) and the large build at L + 71 CK (seed 2). Writes alone to
+one row at tCCDS and tCCDL of 6 CK, in REFab mode at a long tREFI, trip the
+write queue's starve bound in both PCs from cycle 1,418 on
+(``top_probe_one_s601_small``), while every BRESP comes within 316 cycles.
+The same runs with reads alone passed. The processor times on 1997245 are
+17, 20, 30, 10 and 21 s for the small runs in list order and 144 s for the
+large one, with its build.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
@@ -387,6 +506,42 @@ TRAIN_FAIL GROUPS 0x3F and KIND 3 and loads nothing.
 second window and raises DESKEW_GAP from 64 to 1,500 during the gap. The
 third window must open within 200 cycles of tXS after the SRX, because the
 gap under way keeps 64, and the windows after it must be 1,500 cycles apart.
+
+The ``aged_pick_*`` tests of ``aged.list`` judge the scheduler from the pins
+alone. They match every RD and WR that the command decoder sees to the oldest
+waiting line of its port with that bank, open row and column pair. A line
+becomes the oldest aged one of its queue at its AR or W handshake plus
+AGE_CAP, or when the last older line of its queue reaches the frame, if that
+is later. From then to its first column command we count the cycles in which
+no line of the other queue lies between its handshake and its first column
+command. The count must stay within W, or W_REFI where the PC sent a REF or
+RFM in the wait or in the tRFCab before it, plus 4 cycles for the insert and
+for G to the frame, all computed from the live timing set. In these runs of
+one kind alone each read must also finish within the line bound, from its AR
+to its last beat. The failure names the younger lines of the same row that
+were served while the line was the oldest aged one, and every run prints the
+largest such number.
+
+Each port keeps up to 30 single-line reads or writes in flight, so the queue
+stays nearly full but never refuses an insert. ``aged_pick_read_row_*`` and
+``aged_pick_write_row_*`` send them all to one row of one bank, with RL
+63, WL 29, tRAS 2 CK, tRP 6 CK, tRTP 15.5 CK, tWR 5 CK, tRC 6 CK, tRCDRD 48
+CK, tRCDWR 15 CK, tRRD 8 CK, tFAW 5 CK, tCCDS and tCCDL 6 CK, tCCDR 3 CK,
+tWTRS 1 CK, tWTRL 20 CK, tRTW 57 CK, tRREFD 2 CK, tRFCab 1,000 CK, tRFCpb 83
+CK and tREFI 7,089 CK, in REFab mode at URGENT 5. Every line then takes 4
+cycles, so the window takes its picks at an even cadence. W is 143 cycles in
+the small build and 318 in the large one. ``aged_pick_long_ccd_small`` starts
+on the standard set, is updated to tCCDS 6 CK and tCCDL 11 CK under traffic,
+and reads one row of each of two banks, where W is 277 cycles. Lines that
+wait across the update are not checked. ``+CHECKERS_OFF`` switches the
+design's assertions off, so that a run shows the test's own verdict.
+
+Mixed reads and writes on 3 rows of 3 banks are not among these tests. The
+specification states the line bound for reads only and W only while the
+other queue is empty. Under such traffic a line of the other kind is nearly
+always waiting between its handshake and its first column command, so the
+pins show almost no cycle that W covers, and no stated bound applies to the
+rest.
 
 Release soak
 ~~~~~~~~~~~~
@@ -622,7 +777,7 @@ of unused signals and widths in the checkers of ``chw_axi_rd_split``,
      - one reservation per ID, no reservation left over bytes a write line covers, also one set in the same cycle
    * - ``chw_txq_checker``
      - ``chw_txq``
-     - queue counts and ready, single content match, no duplicate window entry, one-hot offers, ACT only to closed and PRE only to open banks, pick readiness, starvation bounds, quiesce
+     - queue counts and ready, single content match, no duplicate window entry, one-hot offers, ACT only to closed and PRE only to open banks, pick readiness, starvation bounds, a column offer that cannot be taken chosen again or outranked in the next choice, a candidate loaded beside a busy one able to follow it 2 CK later, quiesce
    * - ``chw_txq_order_checker``
      - ``chw_txq``
      - read-after-write and write-after-write waits name a queued write of the same line and hold the waiting entry back until it retires
@@ -1289,22 +1444,35 @@ takes the common budgets on every port.
 Runs of this release
 ~~~~~~~~~~~~~~~~~~~~
 
-Every unit line of ``make synth-units`` and the small build of ``make synth``
-were run on revision a59b569. The large build was run again on the final RTL
-(revision 7665a71) with ``make synth SHIPPED_BUILDS=4,2,64`` on three
-threads, and took 211 s of wall time and 394 s of processor time at a peak
-of 10.5 GB. Every unit meets 2083 ps alone, and so does the small build. The
-large build misses by 260 ps, on a path from the queue's window candidates
-through the slot packer into its busy flag. The next paths of the estimate
-are in the write data path (-255 ps, from ``wr_push_q`` to ``phy_wr``), in
-the queue's window (-254 ps, ``cand_q`` to ``cand_q``) and from the AXI read
-address into the read burst splitter (-225 ps). Eight of the paths that the
-estimate lists are negative. The write data path has not changed since
-cb48bf6, so the estimate moved for logic that the changes since then did not
-touch, and the cause has not been traced. The estimate's clock tree is
-323 ps deep, against 271 ps in the small build. On revision cb48bf6 the
-large build had 3,778,715 cells and missed by 85 ps, in the AXI port's write
-ID chain. The depth counts the cells of the estimate's worst path.
+Synthesis reads the platform's wire resistance and capacitance, the values
+that the router times with (see ``tools/README.rst``). The unit lines of
+``make synth-units`` below were run on revision e68c793, whose RTL of every
+unit but ``chw_txq`` and ``chw_refresh`` is that of the final revision
+27e441f. The figures of those two units at the large build's parameters
+are from the synthesis of their layouts (``make pnr-large-chw_txq`` on
+27e441f and ``make pnr-large-chw_refresh`` on f5dc893, whose
+``rtl/refresh`` is the same), which takes the same parameters. The large
+build was run on 27e441f with ``make synth SHIPPED_BUILDS=4,2,64`` on four
+threads, and took 372 s of wall time at a peak of 10.4 GB.
+
+Every unit meets 2083 ps alone but ``chw_slot_pack``, which misses by 27 ps
+at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
+``pack_train_row_grant``, a crossing input to a crossing output under the
+budgets of the table above. Its layouts at both builds' parameters meet
+every check (see Layout). The small build meets by 36 ps. The large build
+misses by 74 ps. Its
+latest paths run in the queue from the page's row candidate into the write
+queue's ACT offer (``u_page.row_cand_q`` to
+``u_wrq.u_offer.act_offer_row_q``, -73.9 ps to -64.5 ps in four PCs), and
+the AXI read address into the read port's insert flag follows at -42 ps.
+
+In the estimate a register that drives readers spread over a large die
+starts late by the wire between them (``starts at`` in
+``report_estimate``), and that delay grows with the wire resistance. Once
+one path misses, synthesis aims at the period that it can reach and builds
+every other path only as fast as that, so paths whose logic has not changed
+miss by about as much. The depth counts
+the cells of the estimate's worst path.
 
 .. list-table::
    :header-rows: 1
@@ -1318,80 +1486,80 @@ ID chain. The depth counts the cells of the estimate's worst path.
      - Target
    * - ``chw_axi_port``
      - ``QUEUE_DEPTH=64 SID_BITS=2``
-     - 89,098
-     - 68
-     - 18
-     - ``rdp_fill_row[5]`` to ``u_wbuf.overlay_data_q``
+     - 91,764
+     - 52
+     - 45
+     - ``u_wr.row_waiters_q`` to ``u_wr.u_id_chain.succ_q``
      - ``make synth-units``
    * - ``chw_txq``
      - ``QUEUE_DEPTH=64 SID_BITS=2``
-     - 239,012
-     - 40
-     - 28
-     - ``axi_txq_rd_line[9]`` to ``u_window.cand_q``
-     - ``make synth-units``
+     - 255,460
+     - 56
+     - 17
+     - ``axi_txq_wr_strb[2]`` to ``u_wrq.settled_q``
+     - ``make pnr-large-chw_txq``
    * - ``chw_slot_pack``
      - ``SID_BITS=2``
-     - 97,373
-     - 6
+     - 97,731
+     - -27 (missed)
      - not reported
-     - ``g_pc[1].u_bank_timer.pc_mask_q`` to ``pack_train_rfc_busy``
+     - ``recfg_pack_row_cand`` to ``pack_train_row_grant``
      - ``make synth-units``
    * - ``chw_refresh``
      - ``SID_BITS=2``
-     - 28,167
-     - 42
-     - 24
-     - ``pack_pc_grants`` to ``g_pc[0].u_pc.g_sid[2].u_ledger.alarm_q``
-     - ``make synth-units``
+     - 28,656
+     - 52
+     - 25
+     - ``pack_pc_grants`` to ``g_pc[1].u_pc.g_sid[3].u_ledger.debt_q``
+     - ``make pnr-large-chw_refresh``
    * - ``chw_csr``
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
-     - 21,848
-     - 38
+     - 22,217
+     - 198
      - 15
      - ``word_offset_q`` to ``read_word_q``
      - ``make synth-units``
    * - ``chw_recfg``
      - ``NUM_CHANNELS=4``
-     - 9,335
-     - 70
-     - 8
-     - ``pack_recfg_mrs_grant`` to ``g_lane[3].u_lane.timing_q``
+     - 17,199
+     - 52
+     - 9
+     - ``csr_init_req`` to ``g_lane[2].u_lane.current_set_q``
      - ``make synth-units``
    * - ``chw_train``
      - ``SID_BITS=2``
-     - 10,255
-     - 26
-     - 7
-     - ``cfg_train[3]`` to ``train_pwr_pending``
+     - 10,304
+     - 86
+     - 11
+     - ``csr_train_deskew_req[1]`` to ``g_pc[1].u_sweep.code_q``
      - ``make synth-units``
    * - ``chw_rdp``
      - ``SID_BITS=2``
-     - 39,674
+     - 39,639
      - 10
-     - 14
-     - ``cfg_dp[5]`` to ``g_decode[0].u_rs_decode.syndrome_q``
+     - 15
+     - ``cfg_dp[5]`` to ``g_decode[1].u_rs_decode.syndrome_q``
      - ``make synth-units``
    * - ``chw_wdp``
      - defaults
-     - 34,787
-     - 39
-     - 24
-     - ``wr_push_q`` to ``phy_wr``
+     - 34,371
+     - 25
+     - 11
+     - ``axi_wdp_wbuf_rd_data`` to ``hold_q``
      - ``make synth-units``
-   * - small build
+   * - small build (``make gatelevel`` on 27e441f)
      - ``NUM_CHANNELS=1 SID_BITS=0 QUEUE_DEPTH=32``
-     - 472,773
-     - 3
-     - 14
-     - ``phy_rd[106]`` to ``g_pc[1].u_rdp.g_decode[1].u_rs_decode.syndrome_q``
-     - ``make synth``
-   * - large build (revision 7665a71)
+     - 486,752
+     - 36
+     - 10
+     - ``phy_rd[587]`` to ``g_pc[0].u_rdp.g_decode[0].u_rs_decode.syndrome_q``
+     - ``make gatelevel``
+   * - large build
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
-     - 3,921,242
-     - -260 (missed)
-     - 32
-     - ``g_channel[0].u_channel.g_pc[1].u_txq.u_window.cand_q[37]`` to ``g_channel[0].u_channel.u_slot_pack.busy_q``
+     - 3,901,397
+     - -74 (missed)
+     - 30
+     - ``g_channel[1].u_channel.g_pc[0].u_txq.u_page.row_cand_q[15]`` to ``g_channel[1].u_channel.g_pc[0].u_txq.u_wrq.u_offer.act_offer_row_q[8]``
      - ``make synth``
 
 Earlier runs
@@ -2412,9 +2580,10 @@ Equivalence
 Each routed netlist is proved equal to a reference written from the unit's RTL
 with the same parameters. Registers may be merged or moved, and every power-up
 state of the netlist must act as some power-up state of the RTL. Where the
-reference holds an x, the netlist may hold any value. Only ``chw_train`` has
+reference holds an x, the netlist may hold any value. ``chw_train`` has
 one, from a selection that has no value for the case where none of its
-conditions holds. The x that ``chw_refresh`` had on revision ``f03c1fc`` came
+conditions holds, and ``chw_recfg`` has a constant x whose source has not
+been traced. The x that ``chw_refresh`` had on revision ``f03c1fc`` came
 from a FIFO read that could pass the end of its storage, and went away when
 the FIFO's read became an AND-OR over its entries. A proof that ends with no
 answer within its budget fails. The budget is 30 minutes, and 90 minutes on
@@ -2478,6 +2647,12 @@ processor times.
      - pass
      - 472 s (1,092 s of processor time)
      - 3.7 GB
+   * - ``chw_slot_pack`` (``SID_BITS=2``), routed
+     - 7b7e6af
+     - four threads, 90-minute budget (``make pnr-large-chw_slot_pack``)
+     - pass
+     - 601 s (1,089 s of processor time)
+     - 3.5 GB
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
      - 05ebae8
      - two threads (``make pnr-large-chw_txq``)
@@ -2496,6 +2671,12 @@ processor times.
      - pass
      - 251 s (423 s of processor time)
      - 4.1 GB
+   * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
+     - 27e441f
+     - two threads (``make pnr-large-chw_txq``)
+     - pass
+     - 303 s (563 s of processor time)
+     - 4.0 GB
    * - ``chw_hbmc``, whole small build, routed
      - 05ebae8
      - two threads (``make pnr-small-build``)
@@ -2573,14 +2754,14 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On the final RTL (revision 7665a71) ``make gatelevel`` ran once with its own
-synthesis, which gave 489,212 cells (86,560 of them registers) and met the
-clock by 89 ps by its estimate of the layout. ``random`` passed with 12,138
-cycles, 438,700 bytes compared, the ECC pins of 4,923 write bursts checked
-against the code and no channel model violation, and ``tb_xstart`` passed.
-The whole target took 1 minute 49 s. On revision c85accb the same run gave
-477,706 cells, 7 ps and 12,346 cycles with the same bytes compared, and on
-4cdc96b 480,659 cells and 3 ps.
+On the final revision 27e441f ``make gatelevel`` ran once with its own
+synthesis, which reads the platform's wire figures. It gave 486,752 cells
+(86,584 of them registers) and met the clock by 36 ps by its estimate of the
+layout. ``random`` passed with 12,309 cycles, 439,397 bytes compared, the
+ECC pins of 5,382 write bursts checked against the code and no channel model
+violation, and ``tb_xstart`` passed. The whole target took 1 minute 55 s.
+On revision f5dc893 the same run gave 486,916 cells, 29 ps and the same
+test figures.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
@@ -2590,20 +2771,12 @@ carrying nonzero data and then wrong bytes, and ``tb_xstart`` passed.
 Results
 ~~~~~~~
 
-The runs of ``chw_txq``, ``chw_refresh``, ``chw_rdp``, ``chw_axi_port``,
-``chw_train`` and ``chw_pwr`` used the final RTL of those units: revision
-5a64176 for the read data path and the AXI port (poison per 32 B burst),
-cac63db for training and power, and 7665a71 for the queue (line order) and
-refresh (spare time of all-bank holds). The two runs of ``chw_slot_pack``
-used revision 5b869c3, which gives its candidate inputs a minimum delay of
-0. Synthesis of that unit on 7665a71 gives the same netlists byte for byte.
-The two runs of ``chw_csr`` used revision c85accb, those of ``chw_recfg``
-4cdc96b and the run of ``chw_wdp`` 05ebae8. The files of these three units
-are the same on 7665a71, and none of them uses what the shared package has
-changed since. The runs on 05ebae8, 4cdc96b and c85accb used
-the constraints of their own revision, which differ from those of 5b869c3
-only on ports that ``chw_slot_pack`` alone has, and all runs used the same
-layout settings. Slacks
+Every unit was synthesized for these runs with the platform's wire figures
+(see Synthesis). ``chw_txq`` ran on the final revision 27e441f,
+``chw_refresh`` on f5dc893, ``chw_axi_port`` on e68c793 and every other
+unit on 7b7e6af. The files of each unit on its revision are those of
+27e441f, and all runs used the constraints and layout settings of 27e441f.
+Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
 the earliest and latest arrival of ``clk`` at a register, which is also the
@@ -2612,14 +2785,11 @@ tree, taps, ties and the buffers of timing repair. The wall time, in minutes
 and seconds, is the sum of the layout stages as ``scripts/layout_report.py``
 prints it, without synthesis or the equivalence check.
 
-The runs were made two at a time while top-level tests used the other six
-cores, so the wall times are only a rough guide. ``chw_txq`` and
-``chw_slot_pack`` at the large build's parameters had two router threads and
-two synthesis threads (``NUM_CORES=2 SYNTH_THREADS=2``), and every other run
-one of each. Every equivalence check had two threads, but ``chw_slot_pack``
-at the large build's parameters had four. The runs on 05ebae8 were made two
-at a time with two threads of each kind, and those on 4cdc96b and c85accb
-side by side with three router threads.
+The runs were made two at a time, each with two router threads and two
+synthesis threads (``NUM_CORES=2 SYNTH_THREADS=2``), while simulations of
+the other team members kept the load average at 12 to 18 on 8 cores, so the
+wall times are only a rough guide. Every equivalence check had two threads,
+and ``chw_slot_pack`` at the large build's parameters four.
 
 .. list-table::
    :header-rows: 1
@@ -2637,220 +2807,220 @@ side by side with three router threads.
      - Layout wall time
      - Target
    * - ``chw_refresh`` (``SID_BITS=0``)
-     - 7665a71
-     - 8,707, 10,069
-     - 121.4
-     - 57.1
-     - 311.2
-     - 14.4
-     - 109 to 121, 59 to 68
+     - f5dc893
+     - 8,901, 10,421
+     - 140.8
+     - 42.5
+     - 318.7
+     - 9.4
+     - 122 to 135, 64 to 73
      - 0, 0
      - pass
-     - 0:26
+     - 0:19
      - ``pnr-chw_refresh``
    * - ``chw_recfg`` (``NUM_CHANNELS=1``)
-     - 4cdc96b
-     - 4,349, 6,187
-     - 310.2
-     - 65.0
-     - 366.5
-     - 19.1
-     - 114 to 129, 62 to 71
+     - 7b7e6af
+     - 4,361, 6,211
+     - 326.4
+     - 63.3
+     - 375.4
+     - 18.4
+     - 120 to 133, 64 to 71
      - 0, 0
-     - pass
-     - 5:10
+     - pass, x free
+     - 0:21
      - ``pnr-chw_recfg``
    * - ``chw_csr`` (``NUM_CHANNELS=1``, ``SID_BITS=0``, ``QUEUE_DEPTH=32``)
-     - c85accb
-     - 9,715, 13,377
-     - 711.7
-     - 64.0
-     - 971.7
-     - 19.0
-     - 141 to 156, 75 to 85
+     - 7b7e6af
+     - 9,711, 13,310
+     - 728.5
+     - 63.5
+     - 977.9
+     - 19.2
+     - 130 to 146, 72 to 83
      - 0, 0
      - pass
-     - 5:34
+     - 0:33
      - ``pnr-chw_csr``
    * - ``chw_pwr``
-     - cac63db
-     - 776, 1,194
-     - 509.4
-     - 55.0
-     - 876.5
-     - 19.8
-     - 76 to 84, 40 to 44
+     - 7b7e6af
+     - 774, 1,187
+     - 533.4
+     - 60.5
+     - 893.1
+     - 19.3
+     - 84 to 93, 44 to 48
      - 0, 0
      - pass
-     - 0:10
+     - 0:11
      - ``pnr-chw_pwr``
    * - ``chw_wdp``
-     - 05ebae8
-     - 34,787, 41,757
-     - 276.9
-     - 61.8
-     - 375.5
-     - 16.9
-     - 181 to 200, 103 to 114
+     - 7b7e6af
+     - 34,371, 41,011
+     - 271.8
+     - 61.0
+     - 367.1
+     - 16.8
+     - 182 to 203, 102 to 116
      - 0, 0
      - pass
-     - 6:58
+     - 1:26
      - ``pnr-chw_wdp``
    * - ``chw_rdp`` (``SID_BITS=0``)
-     - 5a64176
-     - 36,643, 45,508
-     - 191.5
-     - 56.9
-     - 715.8
-     - 13.2
-     - 184 to 209, 102 to 119
+     - 7b7e6af
+     - 36,738, 46,183
+     - 206.7
+     - 61.0
+     - 726.0
+     - 14.5
+     - 188 to 211, 108 to 124
      - 0, 0
      - pass
-     - 1:45
+     - 1:36
      - ``pnr-chw_rdp``
    * - ``chw_slot_pack`` (``SID_BITS=0``)
-     - 5b869c3
-     - 42,087, 50,926
-     - 50.6
-     - 48.8
-     - 125.1
-     - 12.7
-     - 196 to 216, 104 to 121
+     - 7b7e6af
+     - 41,997, 50,411
+     - 48.4
+     - 57.6
+     - 128.5
+     - 15.6
+     - 199 to 220, 117 to 130
      - 0, 0
      - pass
-     - 4:16
+     - 2:16
      - ``pnr-chw_slot_pack``
    * - ``chw_train`` (``SID_BITS=0``)
-     - cac63db
-     - 10,286, 14,709
-     - 271.1
-     - 47.3
-     - 348.5
-     - 10.9
-     - 141 to 157, 75 to 86
+     - 7b7e6af
+     - 10,304, 14,696
+     - 257.4
+     - 40.0
+     - 344.8
+     - 7.4
+     - 140 to 157, 74 to 85
      - 0, 0
      - pass, x free
-     - 0:35
+     - 0:29
      - ``pnr-chw_train``
    * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 7665a71
-     - 108,518, 125,876
-     - 129.7
-     - 57.3
-     - 678.5
-     - 15.1
-     - 302 to 330, 166 to 187
+     - 27e441f
+     - 108,721, 124,743
+     - 107.4
+     - 55.9
+     - 659.6
+     - 14.1
+     - 240 to 271, 138 to 166
      - 0, 0
      - pass
-     - 5:45
+     - 4:23
      - ``pnr-chw_txq``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 5a64176
-     - 60,426, 85,550
-     - 126.7
-     - 58.0
-     - 265.7
-     - 13.2
-     - 173 to 245, 97 to 143
+     - e68c793
+     - 60,912, 85,705
+     - 141.4
+     - 51.8
+     - 276.2
+     - 10.0
+     - 181 to 252, 104 to 150
      - 0, 0
      - pass
-     - 3:12
+     - 2:20
      - ``pnr-chw_axi_port``
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - 7665a71
-     - 250,107, 303,260
-     - 60.2
-     - 53.6
-     - 610.3
-     - 13.5
-     - 311 to 347, 179 to 213
+     - 27e441f
+     - 255,460, 311,391
+     - 33.5
+     - 55.8
+     - 619.0
+     - 14.6
+     - 314 to 352, 182 to 211
      - 0, 0
      - pass
-     - 11:36
+     - 17:26
      - ``pnr-large-chw_txq``
    * - ``chw_slot_pack`` (``SID_BITS=2``)
-     - 5b869c3
-     - 97,373, 118,410
-     - 44.8
-     - 48.6
-     - 127.1
-     - 11.9
-     - 268 to 294, 153 to 170
+     - 7b7e6af
+     - 97,731, 118,312
+     - 37.3
+     - 51.1
+     - 118.8
+     - 12.4
+     - 246 to 276, 138 to 157
      - 0, 0
      - pass
-     - 6:38
+     - 6:06
      - ``pnr-large-chw_slot_pack``
    * - ``chw_refresh`` (``SID_BITS=2``)
-     - 7665a71
-     - 28,831, 32,781
-     - 116.4
-     - 60.8
-     - 323.1
-     - 18.2
-     - 170 to 186, 95 to 107
+     - f5dc893
+     - 28,656, 32,511
+     - 123.8
+     - 59.8
+     - 311.2
+     - 16.6
+     - 170 to 187, 101 to 112
      - 0, 0
      - pass
-     - 1:10
+     - 0:46
      - ``pnr-large-chw_refresh``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - 5a64176
-     - 90,246, 127,275
-     - 67.6
-     - 54.6
-     - 271.9
-     - 14.3
-     - 210 to 289, 120 to 172
+     - e68c793
+     - 91,764, 128,662
+     - 114.4
+     - 56.2
+     - 263.4
+     - 12.5
+     - 211 to 290, 121 to 169
      - 0, 0
      - pass
-     - 4:50
+     - 3:17
      - ``pnr-large-chw_axi_port``
    * - ``chw_rdp`` (``SID_BITS=2``)
-     - 5a64176
-     - 39,780, 49,573
-     - 221.7
-     - 61.3
-     - 732.3
-     - 16.3
-     - 178 to 204, 101 to 118
+     - 7b7e6af
+     - 39,639, 48,481
+     - 198.2
+     - 55.9
+     - 709.9
+     - 12.0
+     - 176 to 208, 104 to 129
      - 0, 0
      - pass
-     - 1:53
+     - 1:33
      - ``pnr-large-chw_rdp``
    * - ``chw_train`` (``SID_BITS=2``)
-     - cac63db
-     - 10,286, 14,709
-     - 271.1
-     - 47.3
-     - 348.5
-     - 10.9
-     - 141 to 157, 75 to 86
+     - 7b7e6af
+     - 10,304, 14,696
+     - 257.4
+     - 40.0
+     - 344.8
+     - 7.4
+     - 140 to 157, 74 to 85
      - 0, 0
      - pass, x free
-     - 0:28
+     - 0:27
      - ``pnr-large-chw_train``
    * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
-     - c85accb
-     - 22,173, 37,507
-     - 573.9
-     - 62.5
-     - 892.0
-     - 17.2
-     - 193 to 214, 107 to 124
+     - 7b7e6af
+     - 22,217, 40,090
+     - 560.1
+     - 63.2
+     - 898.6
+     - 18.2
+     - 198 to 219, 108 to 123
      - 0, 0
      - pass
-     - 11:01
+     - 1:13
      - ``pnr-large-chw_csr``
    * - ``chw_recfg`` (``NUM_CHANNELS=4``)
-     - 4cdc96b
-     - 17,203, 24,508
-     - 295.7
-     - 61.8
-     - 354.9
-     - 16.9
-     - 174 to 192, 97 to 109
+     - 7b7e6af
+     - 17,199, 24,684
+     - 280.8
+     - 58.8
+     - 362.8
+     - 14.8
+     - 165 to 182, 88 to 100
      - 0, 0
-     - pass
-     - 9:33
+     - pass, x free
+     - 0:51
      - ``pnr-large-chw_recfg``
    * - ``chw_hbmc``, whole small build
      - 7665a71
@@ -2866,26 +3036,22 @@ side by side with three router threads.
      - ``pnr-small-build``, layout only
 
 Every run meets every layout check, and every unit's routed netlist was
-proved equal to its RTL. The smallest setup margin at WC is on the busy
-flags of ``chw_slot_pack`` at both builds' parameters (50.6 ps at the small
-build's, see the example above, and 44.8 ps at the large build's). The
-smallest hold margin at BC is 10.5 ps, in the whole small build, and
-10.9 ps among the units, in ``chw_train``, whose two layouts gave the same
-routed netlist.
+proved equal to its RTL. The smallest setup margin at WC is 33.5 ps, in
+``chw_txq`` at the large build's parameters, followed by ``chw_slot_pack``
+(37.3 ps at the large build's parameters and 48.4 ps at the small
+build's). The smallest hold margin at BC is 7.4 ps, in ``chw_train``, whose two layouts gave the same routed netlist, and 9.4 ps
+in ``chw_refresh`` at the small build's parameters. The references of
+``chw_train`` and ``chw_recfg`` name an x (for ``chw_recfg`` a constant x,
+``x Const in chw_recfg``, whose source was not traced), so their checks
+leave the x of the RTL free to take any value in the netlist.
 
-``chw_txq`` at the large build's parameters, with the line order of its
-requests, gave 250,107 cells in synthesis, 19,287 of them registers. Once
-the clock tree was built, the worst setup slack at WC was -197.3 ps on
-2,409 endpoints, and the timing repair of that stage met every endpoint by
-resizing 50,210 cells and adding 10,313 buffers. At sign-off the worst path
-runs from the AXI port's read line input ``axi_txq_rd_line[2]``, with its
-800 ps port budget, through 29 cells into the window's
-``u_window.slot_blocked_q[1]``, and meets by 60.2 ps. The last of those
-cells is a buffer of the hold repair. The next endpoints are
-``u_window.cand_q[77]`` (60.5 ps), ``u_window.slot_blocked_q[3]`` (64.9 ps)
-and the read queue's ``u_rdq.u_free.onehot_q[54]`` (65.5 ps). The layout
-peaked at 4,353 MB in detailed routing, and its routed netlist was proved
-equal to the RTL in 251 s.
+``chw_txq`` at the large build's parameters gave 255,460 cells in
+synthesis, 19,287 of them registers, and 311,391 after layout. At sign-off
+the worst path at WC runs from the slot packer's ready input
+``pack_txq_ready[189]``, with its 800 ps port budget, into the page's
+``u_page.conflict_bank_q[0]`` and meets by 33.5 ps. The layout peaked at
+4,627 MB and took 17 minutes 26 s, and its routed netlist was proved equal
+to the RTL in 303 s.
 
 The layout of ``chw_slot_pack`` on revision 05ebae8 at the large build's
 parameters gave a routed netlist that its first check did not decide within
@@ -2895,15 +3061,9 @@ minutes and four threads (``pnr_large_equiv_chw_slot_pack`` in the
 ``Makefile``). The router's timing repair had rebuilt 1,140 cones of logic in
 that layout. The layout of revision 5b869c3 was proved in 8 minutes.
 
-Both layouts of ``chw_slot_pack`` were made again on revision 5b869c3, whose
-constraints give the candidate inputs a minimum delay of 0 (see Synthesis),
-so their hold checks at BC no longer count 50 ps outside the unit. Its RTL
-is that of c85accb. Synthesis gave the same cell counts as before, and the BC hold slack is
-12.7 ps and 11.9 ps at the small and large build's parameters, against
-13.7 ps and 13.0 ps before.
-
-The whole small build was laid out again on revision 7665a71 by the layout
-line of ``make pnr-small-build`` alone, with two router threads and two
+The whole small build was laid out on revision 7665a71, with the synthesis
+script from before the wire figures, by the layout line of
+``make pnr-small-build`` alone, with two router threads and two
 synthesis threads, after the unit runs. Synthesis gave 489,212
 cells, 86,560 of them registers, and met the clock by 89 ps by its estimate
 of the layout. The layout meets every check, with 63.7 ps of setup slack at
@@ -2913,7 +3073,9 @@ clock tree stage (3:41) and detailed routing (2:44, at the peak of
 earlier layout (revision 05ebae8, 586,155 cells, 17.8 ps of setup slack at
 WC and 7.5 ps of hold slack at BC) gave no answer in two hours on six
 threads (see Equivalence), and a check of that length could not have ended
-within the time given to these runs.
+within the time given to these runs. It was not laid out again with the
+wire figures, because its 7.3 GB would not fit in the memory left beside
+the other runs and simulations.
 
 No layout was killed by the machine's out-of-memory handler, and none was
 continued with ``PNR_RESUME=1``.
@@ -2926,7 +3088,8 @@ The SVA forms of the proof properties run in every top-level test, because
 in the unit testbenches of other units.
 
 The large build has not been laid out whole, so the crossings between its
-units are timed only in the unit layouts. The routed netlist of the whole
+units are timed only in the unit layouts. The whole small build has not been
+laid out with the synthesis that reads the platform's wire figures. The routed netlist of the whole
 small build has not been proved equal to its RTL (see Equivalence), and the
 one of revision 7665a71 has not been checked at all. None of
 the routed netlists has been simulated, and no simulation used delays from

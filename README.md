@@ -5,18 +5,18 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-This is release 1.1, on revision 8cce741 of the RTL. Every feature of the
-requirements is built, and each target that `make pnr` runs has passed on
-this RTL but the equivalence check of the whole small build's layout (see the
-known issues). The units that changed since release 1.0 (`chw_txq`,
-`chw_refresh`, `chw_rdp`, `chw_axi_port`, `chw_train` and `chw_pwr`) were
-laid out and proved on the RTL of 8cce741, and `chw_slot_pack` on its
-unchanged RTL with the constraints of this release. The layouts of
-`chw_csr` (c85accb), `chw_recfg` (4cdc96b) and `chw_wdp` (05ebae8) stand,
-because their files are the same. The known issues below list the targets
-that are missed. None of them is a data corruption or a hang while the device
-and the PHY work within their rules (row Z5 of the design review needs a PHY
-fault).
+This is release 1.2, on revision 27e441f of the RTL. Every feature of the
+requirements is built. Synthesis now times wires with the resistance and
+capacitance that the router uses, so every unit was laid out again for this
+release, met both corners and was proved equal to its RTL, and the
+synthesized small build passes the gate-level tests. The whole small build
+was last laid out on 8cce741, before that change, and not on this RTL. The
+known issues below list the targets that are missed, among them the large
+build's clock by 74 ps. None of them is a data corruption. One is an
+unbounded wait: an aged read can wait for as long as writes keep the write
+queue at or above its high watermark. No other known issue is a hang while
+the device and the PHY work within their rules (row Z5 of the design review
+needs a PHY fault).
 
 Each AXI burst is split into line requests, one per beat, queued per PC and
 scheduled first-ready first-come onto the row and column slots that the two PCs
@@ -71,12 +71,12 @@ and the reference model every response in all of them. A test name ending in
 | Partial writes by read-modify-write that never store poison, and an optional fill of the configured capacity at initialization | `chw_txq`, `chw_axi_wbuf`, `chw_recfg_lane` | `top_rmw_fill_*`, `top_rmw_nofill_*`, `top_poison_partial_*` |
 | Exclusive monitor of eight reservations, ordered at insertion into the queue | `chw_excl_monitor` | `top_exclusive_*` |
 | DECERR beyond the configured capacity and on the reserved training row | `chw_addr_map`, `chw_axi_port` | `top_random_*`, `top_apb_*`, `top_train_reserved_row_*` |
-| FR-FCFS pick in two registered stages with an age cap, bank-group-aware row hits, open page with auto-precharge on a known conflict | `chw_txq` (`chw_txq_page`, `chw_txq_window`, `chw_txq_pick`) | `sched_storm_*`, `sched_mix_*`, `sched_starve_*`, `top_pickq_hits_*`, `top_review_ap_hit_*` |
+| FR-FCFS pick in two registered stages with an age cap, bank-group-aware row hits, open page with auto-precharge on a known conflict, the oldest aged request of a queue picked within the specification's bound whatever the window's cadence | `chw_txq` (`chw_txq_offer`, `chw_txq_page`, `chw_txq_window`, `chw_txq_pick`) | `sched_storm_*`, `sched_mix_*`, `sched_starve_*`, `top_pickq_hits_*`, `top_review_ap_hit_*`, `aged_pick_*` |
 | Legal commands: truth-table pin encoding, ACT over 1.5 CK with nothing inside it, row commands other than PRE on rising edges, Table 32 pairings, APAR on every half-slot | `chw_slot_pack` (`chw_row_place`, `chw_col_place`, `chw_cmd_encode`) | every top-level test; `top_grant_spill_*`, `top_points_rfm_pairs_small` |
 | Timers in half-CK units with the rounding of tRAS, tRTP, tWR and tRP, a rolling tFAW window, tRREFD across PCs | `chw_bank_timer`, `chw_chan_timer`, `chw_cmd_timer_table` | `top_timing_tras_trp_*`, `top_timing_twr_trp_*`, `top_timing_tfaw_*` |
 | Auto-precharge starting RTP after RD, or WL+2+WR after WR | `chw_bank_timer` | `top_grant_ap_reopen_*` |
 | Programmable timing sets | `chw_csr`, `chw_cmd_timer_table` | `sched_slow_set1_*` to `sched_slow_set4_*` |
-| REFab and REFpb per SID, switchable mid-round, at most 8 postponed and 9 in a rolling tREFI, every bank once per REFpb round, a round reset by REFab, live tREFI changes, requests served at the least tREFI | `chw_refresh` (`chw_refresh_pc`, `chw_refresh_ledger`) | `top_refresh_modes_*`, `top_refresh_debt_*`, `sched_refresh_*`, `top_refi_change_*`, `top_refi_least_refpb_small`, `top_refi_least_u7_*` |
+| REFab and REFpb per SID, switchable mid-round, at most 8 postponed and 9 in a rolling tREFI, every bank once per REFpb round, a round reset by REFab, live tREFI changes, REFpb rounds only above the round limit of the live timing set and REFab refresh below it, requests served at every tREFI from the least one up in both modes | `chw_refresh` (`chw_refresh_pc`, `chw_refresh_mode`, `chw_refresh_ledger`) | `top_refresh_modes_*`, `top_refresh_debt_*`, `sched_refresh_*`, `top_refi_change_*`, `top_refi_least_*`, `top_refpb_least_*`, `top_probe_*` |
 | RAA counter per bank, ACT held at RAAMMT, RFM only where Table 37 says the device recognizes it, all four ARFM levels | `chw_refresh_raa`, `chw_refresh_pc` | `top_raa_rfm_*`, `top_grant_raammt_*`, `top_arfm_change_*` |
 | RAA relief by REFab on a device that ignores RFM, closing no row before its first column command | `chw_refresh_pc`, `chw_txq` | `top_relief_norfm_*`, `top_grant_raammt_norfm_rows_*`, `top_relief_batch_*` |
 | Initialization after the programmed power-up wait | `chw_recfg_lane` | `top_init_*`, `top_pwr_up_wait_*` |
@@ -119,22 +119,16 @@ whole run. The tools behind these targets and their versions are in
 
 ## Measured results
 
-The final RTL revision is 8cce741. Each row gives the revision its figure was
+The final RTL revision is 27e441f. Each row gives the revision its figure was
 taken on and the make target that measured it, and the top-level tests print
-their figures in their logs under `build/test/`. The RTL of 8cce741 differs
-from c85accb in the queue (the requests of one line keep their insertion
-order), in refresh (an all-bank hold spares a row not yet used), in the read
-path and AXI read side (poison per 32 B burst), and in training and power (no
-window starts during a power entry, and a window or gap keeps the setting it
-started with). The RTL of c85accb differs from 4cdc96b in the register block
-and the read data path, which count merged read events and map check
-requests, and 4cdc96b differs from 05ebae8 only in reconfiguration and the
-register block (`chw_recfg`, `chw_csr`), which copy the shadows at a request
-and refuse latencies out of range, and in three constants of the shared
-package. Revisions a59b569 and
-f12a642 have the same RTL as 05ebae8 but for the AXI port's two burst
-splitters, where 05ebae8 moves the next beat address and the exclusive shape
-into shared functions of the AXI package.
+their figures in their logs under `build/test/`. The RTL of 27e441f differs
+from 8cce741 in refresh (REFpb rounds only above the round limit of the
+timing set, and no REFpb while an obligation holds every bank), in the queue
+(a column offer stays in the next choice while the window cannot take a pick,
+and a pick loaded beside a busy candidate register must be able to follow
+it) and in the AXI read side (the AR port maps its address with a map of its
+own). The RTL of 8cce741 differs from c85accb in the queue's line order, the
+refresh spare time, per-burst poison and the training and power entry rules.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
@@ -142,44 +136,47 @@ into shared functions of the AXI package.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.1% per port (large build, seed 1), 93.0% to 94.3% (large, seed 2), just under 90% (printed 90.0%) and 91.9% (small, seed 1) and 88.0% and 89.9% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 8cce741 (`.ci/run`); on 1f82f84 (RTL of c85accb) small 89.5% and 91.7%, and 87.6% and 89.6% |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (489,212 cells) met with 89 ps to spare by the synthesis estimate of the layout; large build (3,921,242 cells) missed by 260 ps, and by 85 ps on cb48bf6 (see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 8cce741, and cb48bf6 for the earlier large-build figure |
-| clock, units alone | as above | every unit meets at the large build's parameters where those differ, by 6 ps (`chw_slot_pack`, with the specification's crossing budgets) to 70 ps (`chw_recfg`); see the synthesis table of `doc/verification.rst` | `make synth-units` | a59b569, earlier |
-| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 44.8 ps (`chw_slot_pack`, large), least BC hold slack 10.9 ps (`chw_train`); `chw_txq` at the large build's parameters 303,260 cells, WC setup 60.2 ps, BC hold 13.5 ps; see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_txq`, `chw_refresh`, `chw_rdp`, `chw_axi_port`, `chw_train` and `chw_pwr` on the RTL of 8cce741, `chw_slot_pack` 5b869c3 (constraints of this release, RTL unchanged), `chw_csr` c85accb, `chw_recfg` 4cdc96b, `chw_wdp` 05ebae8 |
-| layout of the whole small build, both corners | as above | met: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed, 12 minutes of layout at a peak of 7.3 GB | layout step of `make pnr-small-build` | 8cce741 |
-| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved, `chw_slot_pack` at the large build's parameters in 8 minutes on four threads (its check has 90 minutes); the whole small build not run on 8cce741, and on 05ebae8 not decided within two hours on six threads (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the unit layouts; whole small build 05ebae8 |
-| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` passes with no channel model violation and 438,700 bytes compared, and `tb_xstart` passes | `make gatelevel` | 8cce741 |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,752 cells) met with 36 ps to spare by the synthesis estimate of the layout; large build (3,901,397 cells) missed by 74 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 27e441f, and f5fc6ad for release 1.0 |
+| clock, units alone | as above | every unit meets at the large build's parameters where those differ but `chw_slot_pack`, which misses by 27 ps alone (see the known issues); see the synthesis table of `doc/verification.rst` | `make synth-units` | e68c793 (the RTL of 27e441f but the queue's and refresh's changes) |
+| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 33.5 ps (`chw_txq`, large), least BC hold slack 7.4 ps (`chw_train`); see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_txq` 27e441f, `chw_refresh` f5dc893, `chw_axi_port` e68c793, the others 7b7e6af, each with the files of its unit in 27e441f |
+| layout of the whole small build, both corners | as above | met on 8cce741 with the earlier synthesis flow: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed; not run on the final RTL | layout step of `make pnr-small-build` | 8cce741 |
+| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved (where a reference holds an x, as in `chw_recfg`, the netlist may hold any value there); the whole small build never decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the unit layouts; whole small build 05ebae8 |
+| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 27e441f |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 8cce741 (`.ci/run`), 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 530 and 375 cycles (large, seeds 1 and 2), 115 and 114 (small, seeds 1 and 2); the test checks the tighter 813 and 386 | `make test TESTS=sched_starve_refpb` | 8cce741 (`.ci/run`) |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 8cce741 (`.ci/run`), 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
-| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,058 s of processor time | `make formal` | 8cce741 (`.ci/run`) |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 8cce741 (`.ci/run`) |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,932 of 4,945) and 99.2% of branches (3,880 of 3,913) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | 8cce741 (`.ci/run`) |
-| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | 8cce741 (`.ci/run`) |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | every step passed in 43 minutes (2,576 s) and 16,972 s of processor time, 13,162 s of it in the test step (681 tests: 671 passed, 10 known failures), while layouts ran beside it | `.ci/run` | 8cce741 |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`): in `.ci/run` on 2d98055, 21 passed and `refresh_spare_ab` was stopped at the then 360 s processor limit; run alone on the final RTL it passes at its depth of 16 in 291 s, within the limit of 720 s that CI now gives | `make formal` | 2d98055 (`.ci/run`), 45a3b2f (`refresh_spare_ab` alone) |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 2d98055 (`.ci/run`) |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,968 of 4,981) and 99.2% of branches (3,918 of 3,950) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | 2d98055 (`.ci/run`) |
+| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | 2d98055 (`.ci/run`) |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | on 2d98055, beside layouts and large syntheses, 61 minutes and 23,850 s of processor time, 17,969 s of it in the test step (708 tests: 701 passed, 6 known failures, 1 failed); the failed run `top_grant_spill_large` and the formal task stopped at its processor limit were mended afterwards, and the coverage step failed with the test step, its figures met; no whole run was made on the final revision | `.ci/run` | 2d98055 |
 
 ## Known issues
 
 Each line is a check that is unmet, a test that fails, or a weakness found by
 a test, a probe, or a review of the design or of its tests.
 
-- The large build misses 480 MHz at the slow corner by 260 ps by the
-  synthesis estimate of the layout on 8cce741 (3,921,242 cells, 10.5 GB,
-  `make synth`). The worst path runs from a candidate register of the
-  queue's issue window (`u_txq.u_window.cand_q`) through the slot packer
-  into its busy flag (`u_slot_pack.busy_q`), and paths between the window's
-  candidate registers follow at -254 ps. The queue's line order added a
-  line compare on the window's candidate load. A path of `chw_wdp`, whose
-  RTL did not change (`wr_push_q` to `phy_wr`), is at -255 ps as well, so
-  the estimate also moved for logic that this release did not touch, and
-  the cause was not traced. Each unit alone meets at the large build's
-  parameters in its layout. The best figure was 85 ps, on revision cb48bf6
-  (3,778,715 cells), after the second attempt at the redesigned pipeline,
-  whose latest path ran from the AXI port's write slot flags into its write
-  ID chain. The first attempt missed by 263 ps and the one-stage pick by
-  219 ps.
+- The large build misses 480 MHz at the slow corner by 74 ps by the
+  synthesis estimate of the layout on 27e441f (3,901,397 cells, 10.4 GB,
+  `make synth`), against 72 ps on release 1.0 (f5fc6ad). The latest paths
+  run in the queue, from the page state's row candidate into the write
+  queue's ACT offer (`u_page.row_cand_q` to `u_wrq.u_offer.act_offer_row_q`,
+  -73.9 ps), then from the AR port into the AXI read side's insert flag
+  (-42 ps). Two changes brought it back from the 260 ps of 1997245. The
+  synthesis now times wires with the router's resistance and capacitance,
+  which are 1.8 times lower than the values it took from the cells, and the
+  AR port's address goes straight into a map of its own. Without them one
+  path out of reach made the synthesis build every other path as late. On
+  the RTL before this release's queue and refresh changes the same flow
+  missed by 8 ps. Each unit alone meets at the large build's parameters in
+  its layout.
+- `chw_slot_pack` alone misses 480 MHz by 27 ps in its own synthesis
+  (`make synth-units`, on e68c793, path `recfg_pack_row_cand` to
+  `pack_train_row_grant`) with the wire figures of this release, while its
+  layouts meet at both builds' parameters.
 - The routed netlist of the whole small build is not proved equal to its
   RTL. On 8cce741 the layout was run without the check, because the check has
   never given an answer: on revision 05ebae8 its second full check gave none
@@ -208,7 +205,9 @@ a test, a probe, or a review of the design or of its tests.
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
   corner at its own tree.
-- CI misses its time limits. The run on 8cce741, on this machine with eight
+- CI misses its time limits. The run on 2d98055 took 61 minutes and 23,850 s
+  of processor time for 708 tests and the other steps, while layouts and
+  large syntheses ran beside it. The run on 8cce741, on this machine with eight
   cores and with unit layouts running beside it, passed every step in 43
   minutes and 16,972 s of processor time, against 35 minutes and about
   12,000 s, so a machine with two cores would not finish within two hours.
@@ -223,46 +222,40 @@ a test, a probe, or a review of the design or of its tests.
   of processor time from it, against 46 to 56 s from its own cache. The
   simulator's compiled two-state mode fell back to a slow form for this
   testbench, so no test runs there.
-- `sched_conflict_refpb_refi_large` fails (marked xfail). At tREFI 1,500 CK
-  in the large build the urgent REFpb rounds of one tREFI charge take about
-  767 cycles, longer than tREFI itself (500 cycles), so the scheduling and
-  refresh rules give no bound on a read that conflicts with a row-hit stream,
-  and the test's check fails. No wait bound is stated wherever 3R reaches
-  tREFI (see the specification's W_REFI), and the queue checker is silent
-  there. W_REFI also leaves out a SID that owes more than one round above
-  the urgency level when a wait begins, which a training window or an update
-  that delays refresh can cause; the checker still counts such waits.
-- The channel model's tREFI count starts at the device reset and the
-  controller's when refresh is enabled after initialization. A tREFI cut
-  soon after initialization (cycle 314 in `top_refi_least_*`) then charges
-  the model at the commit but not the controller, which stays one charge
-  behind. In REFab mode at URGENT 8 the model reports 9 postponed as soon as
-  the controller's debt reaches 8, so `top_refi_least_refab_small`,
-  `top_refi_least_writes_small` and `top_refi_least_refab_large` fail
-  (marked xfail) at every tREFI tried (486 to 560 CK), each violation
-  falling on a charge of the model, while the controller's own debt never
-  passes 8. At URGENT 7, and in REFpb mode, where the
-  fallback pays at 7, the runs pass. Which origin matches the device is not
-  settled. In a probe outside the lists, the three runs with the model's
-  flags left to the end of the run served every request within the
-  specification's bound, and the only errors were the model's 10, 111 and
-  148 flags of 9 postponed.
+- `sched_conflict_refpb_refi_large` fails (marked xfail). It runs a read
+  that conflicts with a row-hit stream in REFpb mode at tREFI 1,500 CK in the
+  large build, looks for W_REFI and for a REFpb to every bank of the stream.
+  That tREFI is below the large build's round limit F (2,880 CK with the
+  standard set), where REFpb mode refreshes by REFab, so no REFpb goes out,
+  and the specification's bound is the progress bound
+  AGE_CAP + 2Q x ceil(2 x tREFI / 3) (128,064 cycles), because W_REFI is not
+  defined where 3R reaches tREFI. The test was not brought to the new rule.
+  Its worst wait on the final RTL is 190 cycles.
+  W_REFI also leaves out a SID that owes more than one round above the
+  urgency level when a wait begins, which a training window or an update
+  that delays refresh can cause; the queue checker still counts such waits.
+- The channel models start their tREFI count at the first STATUS read that
+  shows INIT_DONE after a reset, because the testbench cannot see the cycle in
+  which refresh is enabled (the interface gives it from the grant of the last
+  MRS of the initialization). The models therefore lag the controller by up
+  to that gap, and their postponement check is lenient by as much.
 - Requests progress at every tREFI of at least the REFab latency (536 CK
-  with the standard set) only because an all-bank hold spares an unused row
-  for max(tRCDRD, tRCDWR) + 24 CK. The 24 CK margin is reasoned, not
+  with the standard set), in REFab mode and in REFpb mode at or below the
+  round limit F, only because an all-bank hold spares an unused row for
+  max(tRCDRD, tRCDWR) + 24 CK. The 24 CK margin is reasoned, not
   derived: a request that is not picked within it (behind a full window at a
   long tCCDL, or waiting for a write batch) loses its row unused. The stated
   longest wait at that tREFI assumes the queue serves aged lines oldest
   first, and is loose (22,976 cycles in the small build). The refresh proofs
   check the spare rule only in REFab mode, with no column commands and a
   margin scaled to 3 CK.
-- `checker_starve_refpb_large` fails (marked xfail). It runs a row-hit
-  stream with a 4-line conflicting read every 300 cycles under urgent REFpb
-  at tREFI 1,500 CK in the large build, where one tREFI charge can add
-  R = 873 cycles and 3R is longer than tREFI, so the specification states no
-  wait bound and the test's check cannot run. The queue checker is silent
-  there, and the reads wait up to about 1,540 cycles from AR to the last beat.
-  `checker_starve_refpb_small` checks the same stimulus against W_REFI.
+- `checker_starve_refpb_large` fails (marked xfail) for the same reason. It
+  runs a row-hit stream with a 4-line conflicting read every 300 cycles in
+  REFpb mode at tREFI 1,500 CK in the large build and checks W_REFI, which is
+  not defined there (R = 873 cycles, 3R above tREFI). The queue checker is
+  silent there, and on the final RTL the reads wait up to 338 cycles from AR
+  to the last beat. `checker_starve_refpb_small` checks the same stimulus against
+  W_REFI.
 - The `checker_timing_*` runs check their random traffic only through the
   queue checker, the channel model and the reference model. The testbench
   compares single reads after the traffic with the wait bound, because write
@@ -277,10 +270,11 @@ a test, a probe, or a review of the design or of its tests.
   because each port counts at most 7 waiting requests, as the register
   document states. At the top level `top_map_check_back_to_back_*` sends runs
   of up to three, and the register bench runs of 2, 10 and 16.
-- `top_perf_random_small` and `top_perf_random_s2_small` fail (marked
-  xfail). On the final revision (8cce741) port 0 reaches just under 90% of
-  the activate bound (printed 90.0%) against the 90% target on seed 1 (port
-  1 91.9%), and 88.0% on seed 2 (port 1 89.9%). On 1f82f84 (RTL of c85accb)
+- `top_perf_random_small` fails (marked xfail). On the final RTL port 1
+  reaches 89.9% of the activate bound against the 90% target on seed 1 (port
+  0 90.4%), while seed 2 (`top_perf_random_s2_small`) passes at 90.6% and
+  91.1%. On 8cce741 seed 1 gave just under 90% (printed 90.0%) and 91.9%,
+  and seed 2 88.0% and 89.9%. On 1f82f84 (RTL of c85accb)
   they gave 89.5% and 91.7%, and 87.6% and 89.6%, and on revision 0bad4ae,
   with the RTL of 05ebae8 and an earlier testbench, 91.9% and 90.3%, and
   90.1% and 90.9%. What
@@ -415,3 +409,26 @@ a test, a probe, or a review of the design or of its tests.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
+- Between an aged read and an aged write the batch wins, so while writes keep
+  the write queue at or above WR_HIGH an aged read waits for as long as they
+  do, and a request whose age counter is full goes first only within its own
+  queue. In a mixed run of reads and writes on three rows of three banks per
+  port in the small build a read waited 909 cycles from AR to its last beat,
+  one more than the specification's read line bound, which assumes an empty
+  write queue. No test
+  checks this case, and the specification states no bound on a write line's
+  wait or on a wait while both queues hold requests.
+- The write-queue case of the oldest aged request passed over
+  (`top_probe_one_s601_small`) is seen only by the queue checker's
+  `a_write_starve_bound`, because writes are answered when queued and the
+  testbench cannot see a write's wait at the ports.
+- In the large build REFpb mode sends no REFpb below the round limit F of
+  2,880 CK with the standard set, which takes in twice the refresh rate
+  (about 2,786 CK), so there REFpb mode refreshes by REFab and holds every
+  bank of the PC for each one. Above F the specification's wait bound,
+  AGE_CAP + 2Q x W_REFI (401,856 cycles in the large build at 5,571 CK), is
+  loose and rests on an argued step, one line per W_REFI while both queues
+  hold requests.
+- `sched_storm_age4_large` takes 2,118 cycles on the final RTL against 1,907
+  before the column offer was kept while the window is full, and the cause
+  was not traced. `sched_mix_s2_large` takes 9% fewer cycles.
