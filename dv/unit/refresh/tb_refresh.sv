@@ -632,6 +632,26 @@ module tb_refresh
                                                        largest_ref_debt(), urgent_debt));
   endtask
 
+  // Round limit F in CK from the specification's formula, for the timing set
+  // in force but the given tRREFD
+  function automatic int spec_round_limit_ck(int rrefd_ck);
+    int gap_ck;
+    int close_h;
+    gap_ck = RFCPB_CK - 2 * rrefd_ck;
+    if (gap_ck < 0) gap_ck = 0;
+    close_h = 2 * (int'(cfg_timing.wl) + 2) + int'(cfg_timing.wr_h);
+    if (int'(cfg_timing.ras_h) > close_h) close_h = int'(cfg_timing.ras_h);
+    return (2 * (32 * NUM_SIDS * rrefd_ck + (NUM_SIDS - 1) * gap_ck + RFCPB_CK + RFCAB_CK +
+                 64 * NUM_SIDS + 31) + close_h + int'(cfg_timing.rp_h)) / 2;
+  endfunction
+
+  function automatic bit any_refpb_offer();
+    for (int pc = 0; pc < 2; pc++) begin
+      if (refresh_pack_cand[pc].valid && refresh_pack_cand[pc].req.cmd == ROW_REFPB) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic check(bit condition, string what);
     if (!condition) begin
       $error("check failed: %s", what);
@@ -1038,6 +1058,75 @@ module tb_refresh
                         refpb_count - refpb_before));
         $display("round limit %0d CK: %0d REFab at it, %0d REFpb one CK above", limit_ck,
                  refab_count - refab_before, refpb_count - refpb_before);
+      end
+
+      // Commits from set A at its round limit to set B with a longer tREFI
+      // and a longer tRREFD. The new tREFI is above A's limit but not above
+      // B's, so neither set allows a REFpb round, in any cycle around the
+      // commit. A SID owes one round and some banks are idle at each commit.
+      "round_limit_commit": begin
+        automatic int limit_a_ck;
+        automatic int limit_b_ck;
+        automatic int refi_b_ck;
+        automatic int commits = 0;
+        automatic int bad_offers = 0;
+        automatic int latest_offer = -1;
+        cfg_refresh.per_bank = 1'b1;
+        cfg_refresh.urgent_level = 2;
+        cfg_timing.wl = CK_TIMER_BITS'(8);
+        cfg_timing.wr_h = HALF_TIMER_BITS'(46);
+        cfg_timing.ras_h = HALF_TIMER_BITS'(95);
+        cfg_timing.rp_h = HALF_TIMER_BITS'(43);
+        limit_a_ck = spec_round_limit_ck(6);
+        limit_b_ck = spec_round_limit_ck(12);
+        refi_b_ck = limit_a_ck + 100;
+        check(refi_b_ck <= limit_b_ck, "tREFI of set B at or below its round limit");
+        act_percent = 60;
+        demand_percent = 60;
+        cfg_timing.rrefd = CK_TIMER_BITS'(6);
+        update_refi(limit_a_ck, 20);
+        run(8);
+        for (int n = 0; n < 12; n++) begin
+          // Set A, then an update to set B once SID 0 of PC 0 owes a round
+          for (int i = 0; i < 20 * limit_b_ck && ref_debt[0][0] != 16; i++) begin
+            step();
+            if (any_refpb_offer()) bad_offers++;
+          end
+          recfg_refresh_hold = 1'b1;
+          for (int i = 0; i < 5000 && !refresh_recfg_idle; i++) step();
+          step();
+          hold_taken = 1'b1;
+          run(3);
+          hold_taken = 1'b0;
+          recfg_refresh_hold = 1'b0;
+          cfg_timing.rrefd = CK_TIMER_BITS'(12);
+          cfg_timing.refi = REFI_BITS'(refi_b_ck);
+          commits++;
+          for (int i = 0; i < 40; i++) begin
+            step();
+            if (any_refpb_offer()) begin
+              bad_offers++;
+              if (i > latest_offer) latest_offer = i;
+            end
+          end
+          // Back to set A, which also forbids rounds at every step
+          recfg_refresh_hold = 1'b1;
+          for (int i = 0; i < 5000 && !refresh_recfg_idle; i++) step();
+          step();
+          recfg_refresh_hold = 1'b0;
+          cfg_timing.rrefd = CK_TIMER_BITS'(6);
+          cfg_timing.refi = REFI_BITS'(limit_a_ck);
+          for (int i = 0; i < 40; i++) begin
+            step();
+            if (any_refpb_offer()) bad_offers++;
+          end
+        end
+        check(bad_offers == 0, $sformatf(
+              "no REFpb offered where neither set is above its round limit (%0d offers, %0d REFpb granted, %0d commits)",
+              bad_offers, refpb_count, commits));
+        $display(
+            "round limits %0d and %0d CK, tREFI %0d CK: %0d REFpb offers in %0d commits, the latest %0d cycles after a commit to B",
+            limit_a_ck, limit_b_ck, refi_b_ck, bad_offers, commits, latest_offer + 1);
       end
 
       "refi_cut": begin
