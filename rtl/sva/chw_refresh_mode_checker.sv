@@ -28,24 +28,43 @@ module chw_refresh_mode_checker
                 int'(t.rfcpb) + int'(t.rfcab) + SPLIT_MARGIN_CK) + close + int'(t.rp_h);
   endfunction
 
-  // Our own copy of the limit, delayed as the three sum stages delay it, and
-  // the mode from the limit and the inputs of the previous cycle
+  // The mode may follow a new timing set this many cycles after a commit
+  // that changed an input of the limit, and is REFab until then
   localparam int LIMIT_STAGES = 3;
+  localparam int SETTLE_CYCLES = 4;
 
-  int   limit_d_q[LIMIT_STAGES];
-  int   cycles_q;
-  logic expected_q;
+  function automatic logic limit_inputs_equal(input timing_t a, input timing_t b);
+    return a.refi == b.refi && a.rrefd == b.rrefd && a.rfcpb == b.rfcpb && a.rfcab == b.rfcab &&
+        a.wl == b.wl && a.ras_h == b.ras_h && a.wr_h == b.wr_h && a.rp_h == b.rp_h;
+  endfunction
+
+  // Our own copy of the limit, delayed as the sum stages delay it, and the
+  // mode from one snapshot of the timing set
+  int      limit_d_q  [LIMIT_STAGES];
+  int      cycles_q;
+  int      stable_q;
+  timing_t timing_q;
+  logic    expected_q;
+  logic    settled;
+
+  assign settled = (stable_q >= SETTLE_CYCLES - 1) && limit_inputs_equal(cfg_timing, timing_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < LIMIT_STAGES; stage++) limit_d_q[stage] <= 0;
       cycles_q   <= 0;
+      stable_q   <= 0;
+      timing_q   <= '0;
       expected_q <= 1'b0;
     end else begin
       limit_d_q[0] <= limit_halves(cfg_timing);
       for (int stage = 1; stage < LIMIT_STAGES; stage++) limit_d_q[stage] <= limit_d_q[stage-1];
-      if (cycles_q <= LIMIT_STAGES) cycles_q <= cycles_q + 1;
-      expected_q <= per_bank && (2 * int'(cfg_timing.refi) > limit_d_q[LIMIT_STAGES-1]);
+      if (cycles_q <= SETTLE_CYCLES) cycles_q <= cycles_q + 1;
+      timing_q <= cfg_timing;
+      if (!limit_inputs_equal(cfg_timing, timing_q)) stable_q <= 0;
+      else if (stable_q < SETTLE_CYCLES) stable_q <= stable_q + 1;
+      expected_q <= per_bank && settled &&
+          (2 * int'(cfg_timing.refi) > limit_halves(cfg_timing));
     end
   end
 
@@ -57,9 +76,9 @@ module chw_refresh_mode_checker
 
   a_rounds_above_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cycles_q > LIMIT_STAGES |-> per_bank_rounds == expected_q)
+      cycles_q > SETTLE_CYCLES |-> per_bank_rounds == expected_q)
   else $error("REFpb rounds %0d at tREFI %0d CK against a round limit of %0d half CK",
-              per_bank_rounds, cfg_timing.refi, limit_q);
+              per_bank_rounds, $past(cfg_timing.refi), $past(limit_halves(cfg_timing)));
 
   a_rounds_only_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n) per_bank_rounds |-> $past(per_bank))
@@ -67,7 +86,7 @@ module chw_refresh_mode_checker
 
   c_split :
   cover property (@(posedge clk) disable iff (!rst_n)
-      cycles_q > LIMIT_STAGES && per_bank && !per_bank_rounds);
+      cycles_q > SETTLE_CYCLES && per_bank && !per_bank_rounds);
 
 endmodule
 
