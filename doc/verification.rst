@@ -1445,21 +1445,17 @@ Runs of this release
 ~~~~~~~~~~~~~~~~~~~~
 
 Synthesis reads the platform's wire resistance and capacitance, the values
-that the router times with (see ``tools/README.rst``). The unit lines of
-``make synth-units`` below were run on revision e68c793, whose RTL of every
-unit but ``chw_txq`` and ``chw_refresh`` is that of the final revision
-27e441f. The figures of those two units at the large build's parameters
-are from the synthesis of their layouts (``make pnr-large-chw_txq`` on
-27e441f and ``make pnr-large-chw_refresh`` on f5dc893, whose
-``rtl/refresh`` is the same), which takes the same parameters. The large
-build was run on 27e441f with ``make synth SHIPPED_BUILDS=4,2,64`` on four
-threads, and took 372 s of wall time at a peak of 10.4 GB.
+that the router times with (see ``tools/README.rst``). The unit lines below
+were run with ``make synth-units`` on revision f54975f, the final RTL.
+The large build's line was taken with ``make synth SHIPPED_BUILDS=4,2,64``
+on four threads, in 372 s of wall time at a peak of 10.4 GB, on a tree whose
+RTL and constraints are those of 268a1f0, and has not been run again.
 
 Every unit meets 2083 ps alone but ``chw_slot_pack``, which misses by 27 ps
 at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
 ``pack_train_row_grant``, a crossing input to a crossing output under the
 budgets of the table above. Its layouts at both builds' parameters meet
-every check (see Layout). The small build meets by 36 ps. The large build
+every check (see Layout). The small build meets by 36 ps on 5873388. The large build
 misses by 74 ps. Its
 latest paths run in the queue from the page's row candidate into the write
 queue's ACT offer (``u_page.row_cand_q`` to
@@ -1497,7 +1493,7 @@ the cells of the estimate's worst path.
      - 56
      - 17
      - ``axi_txq_wr_strb[2]`` to ``u_wrq.settled_q``
-     - ``make pnr-large-chw_txq``
+     - ``make synth-units``
    * - ``chw_slot_pack``
      - ``SID_BITS=2``
      - 97,731
@@ -1507,11 +1503,11 @@ the cells of the estimate's worst path.
      - ``make synth-units``
    * - ``chw_refresh``
      - ``SID_BITS=2``
-     - 28,656
-     - 52
+     - 28,629
+     - 39
      - 25
-     - ``pack_pc_grants`` to ``g_pc[1].u_pc.g_sid[3].u_ledger.debt_q``
-     - ``make pnr-large-chw_refresh``
+     - ``pack_pc_grants`` to ``g_pc[1].u_pc.g_sid[1].u_ledger.alarm_q``
+     - ``make synth-units``
    * - ``chw_csr``
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
      - 22,217
@@ -1547,7 +1543,7 @@ the cells of the estimate's worst path.
      - 11
      - ``axi_wdp_wbuf_rd_data`` to ``hold_q``
      - ``make synth-units``
-   * - small build (``make gatelevel`` on 27e441f)
+   * - small build (``make gatelevel`` on 5873388)
      - ``NUM_CHANNELS=1 SID_BITS=0 QUEUE_DEPTH=32``
      - 486,752
      - 36
@@ -2648,11 +2644,11 @@ processor times.
      - 472 s (1,092 s of processor time)
      - 3.7 GB
    * - ``chw_slot_pack`` (``SID_BITS=2``), routed
-     - 7b7e6af
+     - 5873388
      - four threads, 90-minute budget (``make pnr-large-chw_slot_pack``)
      - pass
-     - 601 s (1,089 s of processor time)
-     - 3.5 GB
+     - 867 s (1,320 s of processor time)
+     - 3.7 GB
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
      - 05ebae8
      - two threads (``make pnr-large-chw_txq``)
@@ -2672,11 +2668,11 @@ processor times.
      - 251 s (423 s of processor time)
      - 4.1 GB
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``), routed
-     - 27e441f
+     - 5873388
      - two threads (``make pnr-large-chw_txq``)
      - pass
-     - 303 s (563 s of processor time)
-     - 4.0 GB
+     - 284 s (447 s of processor time)
+     - 4.1 GB
    * - ``chw_hbmc``, whole small build, routed
      - 05ebae8
      - two threads (``make pnr-small-build``)
@@ -2754,14 +2750,12 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On the final revision 27e441f ``make gatelevel`` ran once with its own
-synthesis, which reads the platform's wire figures. It gave 486,752 cells
+On revision 5873388, whose RTL is that of 268a1f0, ``make gatelevel`` ran
+once with its own synthesis, which reads the platform's wire figures. It gave 486,752 cells
 (86,584 of them registers) and met the clock by 36 ps by its estimate of the
 layout. ``random`` passed with 12,309 cycles, 439,397 bytes compared, the
 ECC pins of 5,382 write bursts checked against the code and no channel model
-violation, and ``tb_xstart`` passed. The whole target took 1 minute 55 s.
-On revision f5dc893 the same run gave 486,916 cells, 29 ps and the same
-test figures.
+violation, and ``tb_xstart`` passed. The whole target took 1 minute 35 s.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
@@ -2772,10 +2766,11 @@ Results
 ~~~~~~~
 
 Every unit was synthesized for these runs with the platform's wire figures
-(see Synthesis). ``chw_txq`` ran on the final revision 27e441f,
-``chw_refresh`` on f5dc893, ``chw_axi_port`` on e68c793 and every other
-unit on 7b7e6af. The files of each unit on its revision are those of
-27e441f, and all runs used the constraints and layout settings of 27e441f.
+(see Synthesis). Both ``chw_refresh`` runs and ``chw_slot_pack`` at the
+small build's parameters ran on the final revision f54975f, and every other
+run on 5873388. The two revisions differ only in ``rtl/refresh``, its
+checker, its unit test and the documents, so every unit's files are those
+of f54975f, and the constraints and layout settings are the same in both.
 Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
@@ -2786,8 +2781,8 @@ and seconds, is the sum of the layout stages as ``scripts/layout_report.py``
 prints it, without synthesis or the equivalence check.
 
 The runs were made two at a time, each with two router threads and two
-synthesis threads (``NUM_CORES=2 SYNTH_THREADS=2``), while simulations of
-the other team members kept the load average at 12 to 18 on 8 cores, so the
+synthesis threads (``NUM_CORES=2 SYNTH_THREADS=2``), while other
+simulations and checks kept the load average at 10 to 35 on 8 cores, so the
 wall times are only a rough guide. Every equivalence check had two threads,
 and ``chw_slot_pack`` at the large build's parameters four.
 
@@ -2807,19 +2802,19 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - Layout wall time
      - Target
    * - ``chw_refresh`` (``SID_BITS=0``)
-     - f5dc893
-     - 8,901, 10,421
-     - 140.8
-     - 42.5
-     - 318.7
-     - 9.4
-     - 122 to 135, 64 to 73
+     - f54975f
+     - 9,128, 10,746
+     - 119.5
+     - 42.4
+     - 304.5
+     - 8.9
+     - 125 to 137, 67 to 75
      - 0, 0
      - pass
-     - 0:19
+     - 0:50
      - ``pnr-chw_refresh``
    * - ``chw_recfg`` (``NUM_CHANNELS=1``)
-     - 7b7e6af
+     - 5873388
      - 4,361, 6,211
      - 326.4
      - 63.3
@@ -2828,10 +2823,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 120 to 133, 64 to 71
      - 0, 0
      - pass, x free
-     - 0:21
+     - 0:26
      - ``pnr-chw_recfg``
    * - ``chw_csr`` (``NUM_CHANNELS=1``, ``SID_BITS=0``, ``QUEUE_DEPTH=32``)
-     - 7b7e6af
+     - 5873388
      - 9,711, 13,310
      - 728.5
      - 63.5
@@ -2840,10 +2835,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 130 to 146, 72 to 83
      - 0, 0
      - pass
-     - 0:33
+     - 0:49
      - ``pnr-chw_csr``
    * - ``chw_pwr``
-     - 7b7e6af
+     - 5873388
      - 774, 1,187
      - 533.4
      - 60.5
@@ -2852,10 +2847,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 84 to 93, 44 to 48
      - 0, 0
      - pass
-     - 0:11
+     - 0:13
      - ``pnr-chw_pwr``
    * - ``chw_wdp``
-     - 7b7e6af
+     - 5873388
      - 34,371, 41,011
      - 271.8
      - 61.0
@@ -2864,10 +2859,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 182 to 203, 102 to 116
      - 0, 0
      - pass
-     - 1:26
+     - 2:37
      - ``pnr-chw_wdp``
    * - ``chw_rdp`` (``SID_BITS=0``)
-     - 7b7e6af
+     - 5873388
      - 36,738, 46,183
      - 206.7
      - 61.0
@@ -2876,10 +2871,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 188 to 211, 108 to 124
      - 0, 0
      - pass
-     - 1:36
+     - 2:31
      - ``pnr-chw_rdp``
    * - ``chw_slot_pack`` (``SID_BITS=0``)
-     - 7b7e6af
+     - f54975f
      - 41,997, 50,411
      - 48.4
      - 57.6
@@ -2888,10 +2883,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 199 to 220, 117 to 130
      - 0, 0
      - pass
-     - 2:16
+     - 4:59
      - ``pnr-chw_slot_pack``
    * - ``chw_train`` (``SID_BITS=0``)
-     - 7b7e6af
+     - 5873388
      - 10,304, 14,696
      - 257.4
      - 40.0
@@ -2900,10 +2895,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 140 to 157, 74 to 85
      - 0, 0
      - pass, x free
-     - 0:29
+     - 0:31
      - ``pnr-chw_train``
    * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 27e441f
+     - 5873388
      - 108,721, 124,743
      - 107.4
      - 55.9
@@ -2912,10 +2907,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 240 to 271, 138 to 166
      - 0, 0
      - pass
-     - 4:23
+     - 4:56
      - ``pnr-chw_txq``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - e68c793
+     - 5873388
      - 60,912, 85,705
      - 141.4
      - 51.8
@@ -2924,10 +2919,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 181 to 252, 104 to 150
      - 0, 0
      - pass
-     - 2:20
+     - 3:05
      - ``pnr-chw_axi_port``
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - 27e441f
+     - 5873388
      - 255,460, 311,391
      - 33.5
      - 55.8
@@ -2936,10 +2931,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 314 to 352, 182 to 211
      - 0, 0
      - pass
-     - 17:26
+     - 15:33
      - ``pnr-large-chw_txq``
    * - ``chw_slot_pack`` (``SID_BITS=2``)
-     - 7b7e6af
+     - 5873388
      - 97,731, 118,312
      - 37.3
      - 51.1
@@ -2948,22 +2943,22 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 246 to 276, 138 to 157
      - 0, 0
      - pass
-     - 6:06
+     - 11:21
      - ``pnr-large-chw_slot_pack``
    * - ``chw_refresh`` (``SID_BITS=2``)
-     - f5dc893
-     - 28,656, 32,511
-     - 123.8
-     - 59.8
-     - 311.2
-     - 16.6
-     - 170 to 187, 101 to 112
+     - f54975f
+     - 28,629, 32,732
+     - 119.6
+     - 57.2
+     - 303.1
+     - 14.9
+     - 167 to 185, 96 to 108
      - 0, 0
      - pass
-     - 0:46
+     - 2:18
      - ``pnr-large-chw_refresh``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - e68c793
+     - 5873388
      - 91,764, 128,662
      - 114.4
      - 56.2
@@ -2972,10 +2967,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 211 to 290, 121 to 169
      - 0, 0
      - pass
-     - 3:17
+     - 4:47
      - ``pnr-large-chw_axi_port``
    * - ``chw_rdp`` (``SID_BITS=2``)
-     - 7b7e6af
+     - 5873388
      - 39,639, 48,481
      - 198.2
      - 55.9
@@ -2984,10 +2979,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 176 to 208, 104 to 129
      - 0, 0
      - pass
-     - 1:33
+     - 2:33
      - ``pnr-large-chw_rdp``
    * - ``chw_train`` (``SID_BITS=2``)
-     - 7b7e6af
+     - 5873388
      - 10,304, 14,696
      - 257.4
      - 40.0
@@ -2996,10 +2991,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 140 to 157, 74 to 85
      - 0, 0
      - pass, x free
-     - 0:27
+     - 0:42
      - ``pnr-large-chw_train``
    * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
-     - 7b7e6af
+     - 5873388
      - 22,217, 40,090
      - 560.1
      - 63.2
@@ -3008,10 +3003,10 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 198 to 219, 108 to 123
      - 0, 0
      - pass
-     - 1:13
+     - 1:58
      - ``pnr-large-chw_csr``
    * - ``chw_recfg`` (``NUM_CHANNELS=4``)
-     - 7b7e6af
+     - 5873388
      - 17,199, 24,684
      - 280.8
      - 58.8
@@ -3020,7 +3015,7 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 165 to 182, 88 to 100
      - 0, 0
      - pass, x free
-     - 0:51
+     - 1:33
      - ``pnr-large-chw_recfg``
    * - ``chw_hbmc``, whole small build
      - 7665a71
@@ -3039,8 +3034,9 @@ Every run meets every layout check, and every unit's routed netlist was
 proved equal to its RTL. The smallest setup margin at WC is 33.5 ps, in
 ``chw_txq`` at the large build's parameters, followed by ``chw_slot_pack``
 (37.3 ps at the large build's parameters and 48.4 ps at the small
-build's). The smallest hold margin at BC is 7.4 ps, in ``chw_train``, whose two layouts gave the same routed netlist, and 9.4 ps
-in ``chw_refresh`` at the small build's parameters. The references of
+build's). The smallest hold margin at BC is 7.4 ps, in ``chw_train``, whose
+two layouts gave the same routed netlist, and 8.9 ps in ``chw_refresh`` at
+the small build's parameters. The references of
 ``chw_train`` and ``chw_recfg`` name an x (for ``chw_recfg`` a constant x,
 ``x Const in chw_recfg``, whose source was not traced), so their checks
 leave the x of the RTL free to take any value in the netlist.
@@ -3050,8 +3046,8 @@ synthesis, 19,287 of them registers, and 311,391 after layout. At sign-off
 the worst path at WC runs from the slot packer's ready input
 ``pack_txq_ready[189]``, with its 800 ps port budget, into the page's
 ``u_page.conflict_bank_q[0]`` and meets by 33.5 ps. The layout peaked at
-4,627 MB and took 17 minutes 26 s, and its routed netlist was proved equal
-to the RTL in 303 s.
+4,642 MB and took 15 minutes 33 s, and its routed netlist was proved equal
+to the RTL in 284 s.
 
 The layout of ``chw_slot_pack`` on revision 05ebae8 at the large build's
 parameters gave a routed netlist that its first check did not decide within
