@@ -162,20 +162,20 @@ entry rules.
 Each line is a check that is unmet, a test that fails, or a weakness found by
 a test, a probe, or a review of the design or of its tests.
 
-- The large build misses 480 MHz at the slow corner by 74 ps by the
-  synthesis estimate of the layout on a tree whose RTL and constraints are
-  those of 268a1f0 (3,901,397 cells, 10.4 GB, `make synth`), against 72 ps
-  on release 1.0 (f5fc6ad). The latest paths run in the queue, from the page state's row candidate into the write
-  queue's ACT offer (`u_page.row_cand_q` to `u_wrq.u_offer.act_offer_row_q`,
-  -73.9 ps), then from the AR port into the AXI read side's insert flag
-  (-42 ps). Two changes brought it back from the 260 ps of 1997245. The
-  synthesis now times wires with the router's resistance and capacitance,
-  which are 1.8 times lower than the values it took from the cells, and the
-  AR port's address goes straight into a map of its own. Without them one
-  path out of reach made the synthesis build every other path as late. On
-  the RTL before this release's queue and refresh changes the same flow
-  missed by 8 ps. Each unit alone meets at the large build's parameters in
-  its layout.
+- The large build misses 480 MHz at the slow corner by 74 ps by the synthesis
+  estimate of the layout on a tree whose RTL and constraints are those of
+  268a1f0 (3,901,397 cells, 10.4 GB, `make synth`), against 72 ps on release
+  1.0 (f5fc6ad). The latest paths run in the queue, from the page state's row
+  candidate into the write queue's ACT offer (`u_page.row_cand_q` to
+  `u_wrq.u_offer.act_offer_row_q`, -73.9 ps), then from the AR port into the
+  AXI read side's insert flag (-42 ps). Two changes brought it back from the
+  260 ps of 1997245. The synthesis now times wires with the router's
+  resistance and capacitance, which are 1.8 times lower than the values it
+  took from the cells, and the AR port's address goes straight into a map of
+  its own. Without them one path out of reach made the synthesis build every
+  other path as late. On the RTL before this release's queue and refresh
+  changes the same flow missed by 8 ps. Each unit alone meets at the large
+  build's parameters in its layout.
 - `chw_slot_pack` alone misses 480 MHz by 27 ps in its own synthesis
   (`make synth-units`, on f54975f, path `recfg_pack_row_cand` to
   `pack_train_row_grant`) with the wire figures of this release, while its
