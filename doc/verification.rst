@@ -1446,21 +1446,23 @@ Runs of this release
 
 Synthesis reads the platform's wire resistance and capacitance, the values
 that the router times with (see ``tools/README.rst``). The unit lines below
-were run with ``make synth-units`` on revision f54975f, the final RTL.
-The large build's line was taken with ``make synth SHIPPED_BUILDS=4,2,64``
-on four threads, in 372 s of wall time at a peak of 10.4 GB, on a tree whose
-RTL and constraints are those of 268a1f0, and has not been run again.
+were run with ``make synth-units`` on revision f54975f, the final RTL. The
+two builds were run on revision 1113c68, which has the same RTL and
+constraints: the small build by ``make gatelevel``, and the large build by
+``make synth SHIPPED_BUILDS=4,2,64`` on four threads, in 290 s of wall time
+at a peak of 11.1 GB.
 
 Every unit meets 2083 ps alone but ``chw_slot_pack``, which misses by 27 ps
 at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
 ``pack_train_row_grant``, a crossing input to a crossing output under the
 budgets of the table above. Its layouts at both builds' parameters meet
-every check (see Layout). The small build meets by 36 ps on 5873388. The large build
-misses by 74 ps. Its
-latest paths run in the queue from the page's row candidate into the write
-queue's ACT offer (``u_page.row_cand_q`` to
-``u_wrq.u_offer.act_offer_row_q``, -73.9 ps to -64.5 ps in four PCs), and
-the AXI read address into the read port's insert flag follows at -42 ps.
+every check (see Layout). The small build meets by 32 ps. The large build
+misses by 135 ps. Its latest paths run in the queue from the page's row
+candidate into the write queue's ACT offer (``u_page.row_cand_q`` to
+``u_wrq.u_offer.act_offer_row_q``, -134.5 ps to -124.4 ps in four PCs).
+The read data into the RS decoder's syndrome (``phy_rd`` to
+``u_rs_decode.syndrome_q``, -94.6 ps) and the AXI read address into the
+read port's insert flag (-93.2 ps) follow.
 
 In the estimate a register that drives readers spread over a large die
 starts late by the wire between them (``starts at`` in
@@ -1543,19 +1545,19 @@ the cells of the estimate's worst path.
      - 11
      - ``axi_wdp_wbuf_rd_data`` to ``hold_q``
      - ``make synth-units``
-   * - small build (``make gatelevel`` on 5873388)
+   * - small build (``make gatelevel``)
      - ``NUM_CHANNELS=1 SID_BITS=0 QUEUE_DEPTH=32``
-     - 486,752
-     - 36
-     - 10
-     - ``phy_rd[587]`` to ``g_pc[0].u_rdp.g_decode[0].u_rs_decode.syndrome_q``
+     - 486,988
+     - 32
+     - 31
+     - ``u_train.g_pc[0].u_window.hold_q`` to ``u_slot_pack.busy_q``
      - ``make gatelevel``
    * - large build
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
-     - 3,901,397
-     - -74 (missed)
-     - 30
-     - ``g_channel[1].u_channel.g_pc[0].u_txq.u_page.row_cand_q[15]`` to ``g_channel[1].u_channel.g_pc[0].u_txq.u_wrq.u_offer.act_offer_row_q[8]``
+     - 3,896,349
+     - -135 (missed)
+     - 32
+     - ``g_channel[3].u_channel.g_pc[0].u_txq.u_page.row_cand_q[15]`` to ``g_channel[3].u_channel.g_pc[0].u_txq.u_wrq.u_offer.act_offer_row_q[8]``
      - ``make synth``
 
 Earlier runs
@@ -2750,12 +2752,14 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On revision 5873388, whose RTL is that of 268a1f0, ``make gatelevel`` ran
-once with its own synthesis, which reads the platform's wire figures. It gave 486,752 cells
-(86,584 of them registers) and met the clock by 36 ps by its estimate of the
-layout. ``random`` passed with 12,309 cycles, 439,397 bytes compared, the
-ECC pins of 5,382 write bursts checked against the code and no channel model
-violation, and ``tb_xstart`` passed. The whole target took 1 minute 35 s.
+On revision 1113c68, whose RTL is the final f54975f, ``make gatelevel`` ran
+once with its own synthesis, which reads the platform's wire figures. It
+gave 486,988 cells (86,586 of them registers) and met the clock by 32 ps by
+its estimate of the layout. ``random`` passed with 12,309 cycles, 439,397
+bytes compared, the ECC pins of 5,382 write bursts checked against the code
+and no channel model violation, and ``tb_xstart`` passed. The whole target
+took 1 minute 20 s. On revision 5873388, whose RTL is that of 268a1f0, the
+same run gave 486,752 cells, 36 ps and the same test figures.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run

@@ -12,7 +12,7 @@ release, met both corners and was proved equal to its RTL, and the
 synthesized small build passes the gate-level tests. The whole small build
 was last laid out on 8cce741, before that change, and not on this RTL. The
 known issues below list the targets that are missed, among them the large
-build's clock by 74 ps. None of them is a data corruption. One is an
+build's clock by 135 ps. None of them is a data corruption. One is an
 unbounded wait: an aged read can wait for as long as writes keep the write
 queue at or above its high watermark. No other known issue is a hang while
 the device and the PHY work within their rules (row Z5 of the design review
@@ -139,12 +139,12 @@ entry rules.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.1% per port (large build, seed 1), 93.0% to 94.3% (large, seed 2), just under 90% (printed 90.0%) and 91.9% (small, seed 1) and 88.0% and 89.9% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 8cce741 (`.ci/run`); on 1f82f84 (RTL of c85accb) small 89.5% and 91.7%, and 87.6% and 89.6% |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,752 cells) met with 36 ps to spare by the synthesis estimate of the layout; large build (3,901,397 cells) missed by 74 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | small 5873388 (RTL of 268a1f0); large on a tree whose RTL and constraints are those of 268a1f0; f5fc6ad for release 1.0 |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,988 cells) met with 32 ps to spare by the synthesis estimate of the layout; large build (3,896,349 cells) missed by 135 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 1113c68 (RTL of f54975f), and f5fc6ad for release 1.0 |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ but `chw_slot_pack`, which misses by 27 ps alone (see the known issues); see the synthesis table of `doc/verification.rst` | `make synth-units` | f54975f |
 | layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 33.5 ps (`chw_txq`, large), least BC hold slack 7.4 ps (`chw_train`); see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_refresh` (both) and `chw_slot_pack` (small) f54975f, the others 5873388, whose files of those units are those of f54975f |
 | layout of the whole small build, both corners | as above | met on 8cce741 with the earlier synthesis flow: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed; not run on the final RTL | layout step of `make pnr-small-build` | 8cce741 |
 | equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved (where a reference holds an x, as in `chw_recfg`, the netlist may hold any value there); the whole small build never decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the unit layouts; whole small build 05ebae8 |
-| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 5873388 (RTL of 268a1f0) |
+| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 1113c68 (RTL of f54975f), and 5873388 (RTL of 268a1f0) |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 8cce741 (`.ci/run`), 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 530 and 375 cycles (large, seeds 1 and 2), 115 and 114 (small, seeds 1 and 2); the test checks the tighter 813 and 386 | `make test TESTS=sched_starve_refpb` | 8cce741 (`.ci/run`) |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
