@@ -1071,6 +1071,7 @@ module tb_refresh
         automatic int commits = 0;
         automatic int bad_offers = 0;
         automatic int latest_offer = -1;
+        automatic int commit_offers = 0;
         cfg_refresh.per_bank = 1'b1;
         cfg_refresh.urgent_level = 2;
         cfg_timing.wl = CK_TIMER_BITS'(8);
@@ -1106,6 +1107,7 @@ module tb_refresh
             step();
             if (any_refpb_offer()) begin
               bad_offers++;
+              commit_offers++;
               if (i > latest_offer) latest_offer = i;
             end
           end
@@ -1125,8 +1127,8 @@ module tb_refresh
               "no REFpb offered where neither set is above its round limit (%0d offers, %0d REFpb granted, %0d commits)",
               bad_offers, refpb_count, commits));
         $display(
-            "round limits %0d and %0d CK, tREFI %0d CK: %0d REFpb offers in %0d commits, the latest %0d cycles after a commit to B",
-            limit_a_ck, limit_b_ck, refi_b_ck, bad_offers, commits, latest_offer + 1);
+            "round limits %0d and %0d CK, tREFI %0d CK: %0d REFpb offers in %0d commits, %0d of them within 40 cycles of a commit to B, the latest %0d cycles after it",
+            limit_a_ck, limit_b_ck, refi_b_ck, bad_offers, commits, commit_offers, latest_offer + 1);
       end
 
       "refi_cut": begin
