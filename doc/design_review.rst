@@ -558,7 +558,7 @@ the specification's.
      - The condition "no SID owes more than one round beyond the urgency level" lets a SID at URGENT + 1 owe two rounds, and a tREFI charge inside a wait of nearly a whole tREFI adds a third, so W has no fixed value.
      - medium
      - The bound is stated from a debt at the urgency level with no tREFI charge in the wait, and each charge in the wait adds one round per SID. The conflict tests derive their own limit with one charge in the wait.
-     - ``sched_conflict_refpb_*``; ``sched_conflict_refpb_refi_large`` stays a known failure, because at tREFI 1,500 CK one charge's rounds outlast tREFI
+     - ``sched_conflict_refpb_*``; ``sched_conflict_refpb_refi_large`` stays a known failure, because at tREFI 1,500 CK, below the large build's round limit, REFpb mode refreshes by REFab, and the test still looks for W_REFI and for REFpb to the hit bank
    * - R5
      - An APB write with its setup phase at edge 1 and its access phase at edge 2 after the release: the register text promised PREADY high at edge 2, while the register block is still in reset there.
      - high (lost write), if the design followed the text

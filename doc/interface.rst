@@ -455,11 +455,11 @@ REFab pays one for every SID of its PC, and a REFpb pays for its SID only with
 the REFpb that completes the round of 16 banks. No SID ever has more than 8
 postponed or 8 pulled in, and at most 9 are paid for a SID in any rolling
 tREFI. REFpb mode sends REFpb rounds only where tREFI is above the round limit
-that the specification gives (1,092 CK in the small build and 2,880 CK in the
-large one with the standard set), and at or below it every tREFI is paid with a
-REFab, as in REFab mode but urgent from 7 postponed at the latest. Above the
-limit a REFab also appears on the pins whenever a SID falls 7 tREFI behind, and
-in the catch-up after power-down or self-refresh. On a device that ignores RFM
+*F* that the specification gives under Refresh and refresh management, and at
+or below it every tREFI is paid with a REFab, as in REFab mode but urgent from
+7 postponed at the latest. Above the limit a REFab also appears on the pins
+whenever a SID falls 7 tREFI behind, and in the catch-up after power-down or
+self-refresh. On a device that ignores RFM
 at the current ARFM level, a bank at RAAMMT is relieved by REF alone. While
 every SID of its PC can pay for a REFab, pulled in if need be, every bank of
 the PC is closed and the REFab appears on the pins. While some SID cannot pay
@@ -492,8 +492,8 @@ start 4,000 CK after a charge at tREFI 5,571 CK:
    * - tREFI to 8,000 CK
      - 4,000 CK after the commit, then every 8,000 CK
 
-The limits above hold for every tREFI of at least the REFab latency that the
-specification gives (536 CK with the standard set), in both modes and across
+The limits above hold for every tREFI of at least the REFab latency *L* that
+the specification gives in the same section, in both modes and across
 any change between such values, and at every such tREFI a queued request is
 picked within the wait that the specification gives. An update that starts
 while a SID of a PC is at 7 postponed waits until a REFab, sent in either mode,

@@ -163,7 +163,7 @@ Scheduler and refresh
      - PER_BANK [0]
      - RW
      - 0
-     - REFpb mode. Where T_REFI is at or below the round limit *F* (see T_REFI), refresh is by REFab, as in REFab mode
+     - REFpb mode, which refreshes as REFab mode does where T_REFI is at or below the round limit *F* (see T_REFI)
    * -
      -
      - URGENT [7:4]
@@ -401,7 +401,7 @@ offset    register     bits      reset    meaning
 0x158     T_RDMRS      [7:0]     12       tRDMRS
 0x15C     T_XP         [7:0]     10       tXP
 0x160     T_XS         [11:0]    382      tXS
-0x164     T_REFI       [13:0]    5571     tREFI, at least 536 (see below)
+0x164     T_REFI       [13:0]    5571     tREFI, at least *L* (see below)
 0x168     T_AP_RTP     [7:0]     8        RTP for auto-precharge (MR6)
 0x16C     T_AP_WR      [7:0]     23       WR for auto-precharge (MR3)
 0x170     T_AP_RAS     [7:0]     48       RAS for auto-precharge (MR4)
@@ -409,7 +409,7 @@ offset    register     bits      reset    meaning
 0x178     T_POWER_UP   [19:0]    200      cycles from the RESET_n release to the first MRS
 ========  ===========  ========  =======  =====================================
 
-T_REFI must be at least the REFab latency *L* that the specification gives under Refresh and refresh management, 6 + max(tRAS, max(tRCDRD, tRCDWR) + 24 + 8 x max(tCCDS, tCCDL) + max(tRTW, WL + 2 + tWTRL) + WL + 2 + tWR) + tRP + max(tRFCab, tRFCpb) + 9 CK, which is 536 CK with the reset values. The registers accept a smaller value, but the refresh limits and the progress of queued requests are then not guaranteed. In REFpb mode REFpb rounds are sent only where T_REFI is above the round limit *F* that the specification gives in the same section, and at or below it refresh runs as in REFab mode. With the reset values *F* is 1,092 CK in the small build and 2,880 CK in the large one.
+T_REFI must be at least the REFab latency *L*, and in REFpb mode REFpb rounds are sent only where it is above the round limit *F*. The specification gives both under Refresh and refresh management, as sums over the live timing set and with their values for the reset set. The registers accept a T_REFI below *L*, but the refresh limits and the progress of queued requests are then not guaranteed.
 
 T_POWER_UP is not part of the set that an UPDATE commits. Initialization takes it when software sets INIT_REQ, so it must be written before that. The first MRS of each channel then goes out no earlier than T_POWER_UP cycles after ``phy_reset_n`` rises.
 

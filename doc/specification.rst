@@ -256,9 +256,10 @@ because an offer held while the window was full would go in later with a stale
 bank-group preference, which costs sequential reads about five points of
 data-bus use in the small build. An offer that the window could take but that
 lost to the other queue's offer is left out of the next choice, as a taken one
-is, and the batch rules below decide how long it can lose in this way. An ACT offer that is neither taken nor dropped stays in its register,
-also while its bank is not ready yet, unless a ready or an aged one comes up,
-because ACT offers wait for the bank timers rather than for the window.
+is, and the batch rules below decide how long it can lose in this way. An
+ACT offer that is neither taken nor dropped stays in its register, also while
+its bank is not ready yet, unless a ready or an aged one comes up, because ACT
+offers wait for the bank timers rather than for the window.
 
 An offer can be a cycle old when P2 sees it. P2 drops it by a select on
 registered per-entry or per-bank bits, never by a new search:
@@ -517,15 +518,14 @@ below) is then at most::
 
    W_REFI = ceil((W + R) x tREFI / (tREFI - 3 x R))
 
-where tREFI is larger than 3 x R. REFpb mode sends REFpb rounds only above
-the round limit *F* of `Refresh and refresh management`_, which is at least
-3 x R, so W_REFI holds wherever rounds run. Where tREFI is not larger than
-3 x R, the refresh work of one charge can fill a tREFI, and a queued
-request's wait has the bound given there under the progress of requests, in
-REFab mode and in REFpb mode, which refreshes as REFab mode does at such a
-tREFI. The large build at tREFI 1,500 CK is such a case (3 x R is 2,619 CK
-and *F* 2,880 CK there). W_REFI also covers REFab urgency in REFab mode and
-the REFab of the REFpb fallback, which take the place of a round in R.
+where tREFI is larger than 3 x R, as it is wherever REFpb rounds run (see the
+round limit *F* under `Refresh and refresh management`_). Where tREFI is not
+larger than 3 x R, the refresh work of one charge can fill a tREFI, and a
+queued request's wait has the bound given there under the progress of
+requests, in REFab mode and in REFpb mode, which refreshes as REFab mode does
+at such a tREFI. The large build at tREFI 1,500 CK is such a case (3 x R is
+2,619 CK there). W_REFI also covers REFab urgency in REFab mode and the REFab
+of the REFpb fallback, which take the place of a round in R.
 
 RAA relief, described under `Refresh and refresh management`_, adds one
 relief to the wait. A relief lets the last row opened take its column
@@ -1089,11 +1089,11 @@ because 64 x S + 31 covers the rounding of *R*'s terms to cycles, so rounds run
 only where the refresh work of one charge is shorter than a tREFI. Below *F*
 the rounds of one charge, together with a REFab of the fallback described next,
 can take a whole tREFI. A REFab restarts the rounds that it interrupts, so
-their REFpb pay nothing while they still keep the ACTs out. For example, with
-tRREFD 24 CK and tRFCpb 165 CK a round of the small build takes 549 CK, nearly
-all of a tREFI of 583 CK. With the standard set *F* is 1,092 CK in the small
-build and 2,880 CK in the large one, and with tRREFD 24 CK, tRFCpb 165 CK and
-tRFCab 419 CK it is 1,516 CK and 4,363 CK.
+their REFpb pay nothing while they still keep the ACTs out. For example, the
+standard set with tRREFD 24 CK, tRFCpb 165 CK and tRFCab 419 CK has a least
+tREFI *L* (below) of 583 CK, and a round of the small build takes 549 CK of
+it. *F* is 1,516 CK in the small build and 4,363 CK in the large one for that
+set, and 1,092 CK and 2,880 CK with the standard set.
 
 Above *F* a SID under steady row-hit traffic can still fall behind, so we fall
 back to REFab in REFpb mode. When the debt of any SID of a PC reaches 7 tREFI,
@@ -1136,8 +1136,8 @@ A bank closes tRAS after its ACT at the earliest. A row spared by the hold has
 its request picked within *E*, the window of WINDOW_DEPTH (4) lines then drains
 within *D*, two bursts a line with one turnaround between reads and writes, and
 the last write's recovery follows. With the standard set *E* is 44 CK, *D* is
-50 CK and *L* is 6 + 127 + 22 + 372 + 9 = 536 CK, so the shortest tREFI that
-keeps the limits is 536 CK. In steady state a SID then gains one tREFI and
+50 CK and *L* is 6 + 127 + 21.5 + 372 + 9 = 535.5 CK, so the shortest tREFI
+that keeps the limits is 536 CK. In steady state a SID then gains one tREFI and
 loses one REFab per tREFI and never passes 8. The fallback at 7 leaves a second
 tREFI in REFpb mode, and URGENT below 8 leaves 8 - URGENT more in REFab mode,
 for a training window or a power-down exit that delays the REFab. At URGENT 8
@@ -1177,7 +1177,9 @@ a queued request is picked within
 cycles of its insert. With the standard set at tREFI 5,571 CK that is
 64 + 64 x 734 = 47,040 cycles in the small build and 64 + 128 x 3,139 =
 401,856 cycles in the large one. Every tREFI of at least *L* thus has a bound
-in both modes.
+in both modes. Neither bound covers a read while new writes keep the write
+queue at or above its high watermark, because the write batch then wins over
+the aged read for as long as they arrive.
 
 Software must keep tREFI at or above *L*, and the registers do not check it.
 Below *L* refresh runs by the same rules, but neither the limits nor the

@@ -486,7 +486,9 @@ read, from AR to its last beat, must finish within the age cap, a queue of
 older row hits, the bound W_REFI on the oldest aged request with the tREFI
 charges in its wait, the burst's other lines and the idle read latency. The
 test computes W_REFI from the specification's formulas for the timing set and
-fails where the specification states no bound. ``checker_timing_*`` commit
+fails where tREFI is not above 3R. W_REFI is not defined there, and the
+specification bounds the wait only by its progress bound on a queued request,
+which the test does not compute. ``checker_timing_*`` commit
 a timing set drawn from each seed, with long tCCDS and tCCDL, RL 63 with
 tRCD 48 and tRTW 57, a tRFCab up to 1,000 CK or a tRC well above tRAS plus
 tRP, and a random refresh mode, URGENT and AGE_CAP. Random bursts over eight

@@ -415,9 +415,9 @@ a test, a probe, or a review of the design or of its tests.
   queue. In a mixed run of reads and writes on three rows of three banks per
   port in the small build a read waited 909 cycles from AR to its last beat,
   one more than the specification's read line bound, which assumes an empty
-  write queue. No test
-  checks this case, and the specification states no bound on a write line's
-  wait or on a wait while both queues hold requests.
+  write queue. No test checks this case. The specification's bounds on a
+  queued request count both queues, but leave out a read while new writes
+  keep the write queue at or above WR_HIGH.
 - The write-queue case of the oldest aged request passed over
   (`top_probe_one_s601_small`) is seen only by the queue checker's
   `a_write_starve_bound`, because writes are answered when queued and the
