@@ -607,10 +607,10 @@ and 453 in the small one. The tests ``sched_conflict_refpb_*`` check the wait ag
 the test derives from these rules and that also counts a tREFI charge falling
 in the wait (1,102 cycles in the large build, 459 in the small one).
 
-The scheduling figures below come from ``make test TESTS=<test>``; each
-test prints its figure in its log. The random-read runs also print a row-bus
-monitor of channel 0, which shows about 0.44 (small) and 0.45 (large) ACT per
-cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
+The tests below check the scheduling targets. Their measured figures, with
+the revisions they were taken on, are in the Measured results section of the
+README. The random-read runs also print a row-bus monitor of channel 0 with
+the ACT, PRE and auto-precharge counts of each PC.
 
 .. list-table::
    :header-rows: 1
@@ -618,58 +618,47 @@ cycle per PC, almost no PRE, and auto-precharge on every line's last burst.
    * - Test
      - Seed
      - Build
-     - Measured
      - Requirement
    * - ``top_perf_random_small``
      - 1
      - small
-     - 90.7% and 90.2% of the activate bound (0.16 lines per CK per PC)
-     - at least 90%
+     - at least 90% of the activate bound on every port
    * - ``top_perf_random_s2_small``
      - 2
      - small
-     - 89.2% and 91.0%, a known failure
-     - at least 90%
+     - at least 90% of the activate bound on every port
    * - ``top_perf_random_large``
      - 1
      - large
-     - 92.6% to 94.0% over the eight ports
-     - at least 90%
+     - at least 90% of the activate bound on every port
    * - ``top_perf_random_s2_large``
      - 2
      - large
-     - 92.3% to 94.1%
-     - at least 90%
+     - at least 90% of the activate bound on every port
    * - ``top_perf_sequential_small``
      - 1
      - small
-     - 93.9% and 93.8% of peak data-bus use, REFpb on
-     - at least 90%
+     - at least 90% of peak data-bus use on every port, REFpb on
    * - ``top_perf_sequential_large``
      - 1
      - large
-     - 96.2% to 96.3%
-     - at least 90%
+     - at least 90% of peak data-bus use on every port, REFpb on
    * - ``top_latency_rl16_small``, ``top_latency_rl16_large``
      - 1
      - both
-     - 17 cycles at RL 16
-     - at most ceil(RL/3)+12 = 18
+     - at most ceil(RL/3)+12 = 18 cycles at RL 16
    * - ``top_mrs_saturated_small``, ``top_mrs_saturated_large``
      - 1
      - both
-     - 22 cycles of command-bus stall in each build, nothing lost
-     - at most 60 cycles
+     - command-bus stall of at most 60 cycles, nothing lost
    * - ``sched_starve_refpb_large``, ``sched_starve_refpb_s2_large``
      - 1, 2
      - large
-     - 593 and 568 cycles from AR to the last beat of a conflicting read
-     - at most 1,070, the bound above
+     - at most 1,070 cycles from AR to the last beat of a conflicting read, the bound above
    * - ``sched_starve_refpb_small``, ``sched_starve_refpb_s2_small``
      - 1, 2
      - small
-     - 181 and 179 cycles
-     - at most 453
+     - at most 453 cycles
 
 Column slots are owned statically (PC0 on even CK, PC1 on odd CK), which equals
 one BL8 burst per PC every 2 CK. Row half-slots are shared: each PC places at

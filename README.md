@@ -231,9 +231,9 @@ a test, a probe, or a review of the design or of its tests.
   AGE_CAP + 2Q x ceil(2 x tREFI / 3) (128,064 cycles), because W_REFI is not
   defined where 3R reaches tREFI. The test was not brought to the new rule.
   Its worst wait on the final RTL is 190 cycles.
-  W_REFI also leaves out a SID that owes more than one round above the
-  urgency level when a wait begins, which a training window or an update
-  that delays refresh can cause; the queue checker still counts such waits.
+  W_REFI also leaves out a SID that owes more than the urgency level when a
+  wait begins, which a training window or an update that delays refresh can
+  cause, and the queue checker still counts such waits.
 - The channel models start their tREFI count at the first STATUS read that
   shows INIT_DONE after a reset, because the testbench cannot see the cycle in
   which refresh is enabled (the interface gives it from the grant of the last
