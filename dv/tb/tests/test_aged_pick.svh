@@ -77,7 +77,7 @@ function automatic timing_t aged_timing_long_ccd();
 endfunction
 
 // Insert to pick of a line: the age cap, a queue of older row hits in one
-// bank group, and W_REFI. -1 where the specification states no bound.
+// bank group, and W_REFI. -1 where W_REFI is not defined.
 function automatic int aged_line_bound(timing_t t, int age_cap);
   int wait_bound;
   wait_bound = charged_wait_bound(t);

@@ -59,7 +59,7 @@ function automatic int charge_wait(timing_t t);
 endfunction
 
 // W_REFI, the bound on the oldest aged request with the charges that fall
-// in its wait, or -1 where the specification states none (tREFI <= 3R)
+// in its wait, or -1 where it is not defined (tREFI <= 3R)
 function automatic int charged_wait_bound(timing_t t);
   longint w;
   longint r;

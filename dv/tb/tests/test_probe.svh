@@ -51,16 +51,6 @@ function automatic timing_t probe_draw_timing(bit slow);
   return t;
 endfunction
 
-// The REFab latency L of the specification's refresh section, in CK
-function automatic int probe_least_refi(timing_t t);
-  int spare;
-  int drain;
-  spare = probe_max(t.rcdrd, t.rcdwr) + 24;
-  drain = 2 * 4 * probe_max(t.ccds, t.ccdl) + probe_max(t.rtw, t.wl + 2 + t.wtrl);
-  return 6 + probe_max(probe_ck(t.ras_h), spare + drain + t.wl + 2 + probe_ck(t.wr_h)) +
-      probe_ck(t.rp_h) + probe_max(t.rfcab, t.rfcpb) + 9;
-endfunction
-
 // Port's share of a burst's wait: its lines at tCCDL, RL and 12 cycles
 function automatic int probe_port_cycles(axi_burst b, timing_t t);
   int lines;
@@ -173,7 +163,7 @@ task automatic test_probe();
   if ($test$plusargs("STANDARD")) t = standard_timing();
   if ($value$plusargs("CCDS=%d", value)) t.ccds = 8'(value);
   if ($value$plusargs("CCDL=%d", value)) t.ccdl = 8'(value);
-  least = probe_least_refi(t);
+  least = refpb_least_latency(t);
   case ($urandom_range(9))
     0, 1, 2, 3: refi_ck = least + $urandom_range(20);
     4, 5, 6: refi_ck = least + $urandom_range(300);
