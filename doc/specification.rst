@@ -1167,8 +1167,8 @@ cycles of its insert. With the standard set at tREFI 5,571 CK that is
 64 + 64 x 734 = 47,040 cycles in the small build and 64 + 128 x 3,139 =
 401,856 cycles in the large one. Every tREFI of at least *L* thus has a bound
 in both modes. Neither bound covers a read while new writes keep the write
-queue at or above its high watermark, because the write batch then wins over
-the aged read for as long as they arrive.
+queue at or above its high watermark, where the batch rule of the pick
+(`Command pipeline`_) lets the writes go first.
 
 Software must keep tREFI at or above *L*, and the registers do not check it.
 Below *L* refresh runs by the same rules, but neither the limits nor the

@@ -410,20 +410,25 @@ to its BRESP, and the wait of the oldest aged write in its queue is left to
 the queue's checker. Each log prints the draw, so a failing seed can be
 repeated with the plusargs that override it.
 
-On 1997245 about 200 small and 11 large runs were made, and every seed
-kept in the list fails there. Most failures were a request past the
-progress bound in REFpb mode, or after a switch into it, where the REFpb
-rounds of one charge take most of a tREFI. The kept seeds show writes alone
-on 14 banks at L + 17 CK (seed 11), L + 182 CK with a round of 642 CK in a
-tREFI of 911 CK (seed 30), a switch from REFab at URGENT 7 into REFpb after
-which no column command issues (seed 106), a switching run with 23 bursts
-open (seed 121) and the large build at L + 71 CK (seed 2). Writes alone to
-one row at tCCDS and tCCDL of 6 CK, in REFab mode at a long tREFI, trip the
-write queue's starve bound in both PCs from cycle 1,418 on
-(``top_probe_one_s601_small``), while every BRESP comes within 316 cycles.
-The same runs with reads alone passed. The processor times on 1997245 are
-17, 20, 30, 10 and 21 s for the small runs in list order and 144 s for the
-large one, with its build.
+On 1997245 about 200 small and 11 large runs were made, and every seed kept in
+the list fails there. Most failures were a request past the progress bound in
+REFpb mode, or after a switch into it, where the REFpb rounds of one charge
+take most of a tREFI. The kept seeds show writes alone on 14 banks at L + 17
+CK (seed 11), L + 182 CK with a round of 642 CK in a tREFI of 911 CK (seed
+30), a switch from REFab at URGENT 7 into REFpb after which no column command
+issues (seed 106), a switching run with 23 bursts open (seed 121) and the
+large build at L + 71 CK (seed 2). With the testbench of ac52bd9 (``make test
+TESTS=top_probe``, where all six pass) the same seeds draw other
+configurations: reads alone in REFab mode at L + 1 CK (seed 11), a switching
+run at 6,000 CK (seed 30), writes alone in REFpb mode at L + 16 CK (seed 106),
+REFab mode at L + 17 CK (seed 121) and REFab mode at 7,377 CK in the large
+build (seed 2). The list therefore repeats none of these stalls as described,
+and only seed 106 runs REFpb near *L*. Writes alone to one row at tCCDS and
+tCCDL of 6 CK, in REFab mode at a long tREFI, trip the write queue's starve
+bound in both PCs from cycle 1,418 on (``top_probe_one_s601_small``), while
+every BRESP comes within 316 cycles. The same runs with reads alone passed.
+The processor times on 1997245 are 17, 20, 30, 10 and 21 s for the small runs
+in list order and 144 s for the large one, with its build.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
