@@ -430,6 +430,17 @@ every BRESP comes within 316 cycles. The same runs with reads alone passed.
 The processor times on 1997245 are 17, 20, 30, 10 and 21 s for the small runs
 in list order and 144 s for the large one, with its build.
 
+``top_probe_near_f_s202_small`` and ``top_probe_cross_f_s213_small`` run REFpb
+mode just above the round limit *F*, where W_REFI is largest, and the second
+commits 796 CK, below its *F* of 925 CK, half way through the traffic. On
+8f03d8b (``make test TESTS='^top_probe_(near|cross)_f_'``) they pass with
+worst waits of 580 and 5,026 cycles against progress bounds of 123,993 and
+210,658 cycles for one line. They were picked from twelve such small runs and
+two large ones outside the list, which all passed on ac52bd9 with worst waits
+of 216 to 5,026 cycles. Near *F* the bound runs to a million cycles and more,
+so these runs show that requests progress there but do not test the bound
+closely.
+
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
 INIT_REQ and UPDATE, one UPDATE, two UPDATEs and three UPDATEs on consecutive
