@@ -410,20 +410,36 @@ to its BRESP, and the wait of the oldest aged write in its queue is left to
 the queue's checker. Each log prints the draw, so a failing seed can be
 repeated with the plusargs that override it.
 
-On 1997245 about 200 small and 11 large runs were made, and every seed
-kept in the list fails there. Most failures were a request past the
-progress bound in REFpb mode, or after a switch into it, where the REFpb
-rounds of one charge take most of a tREFI. The kept seeds show writes alone
-on 14 banks at L + 17 CK (seed 11), L + 182 CK with a round of 642 CK in a
-tREFI of 911 CK (seed 30), a switch from REFab at URGENT 7 into REFpb after
-which no column command issues (seed 106), a switching run with 23 bursts
-open (seed 121) and the large build at L + 71 CK (seed 2). Writes alone to
-one row at tCCDS and tCCDL of 6 CK, in REFab mode at a long tREFI, trip the
-write queue's starve bound in both PCs from cycle 1,418 on
-(``top_probe_one_s601_small``), while every BRESP comes within 316 cycles.
-The same runs with reads alone passed. The processor times on 1997245 are
-17, 20, 30, 10 and 21 s for the small runs in list order and 144 s for the
-large one, with its build.
+On 1997245 about 200 small and 11 large runs were made, and every seed kept in
+the list fails there. Most failures were a request past the progress bound in
+REFpb mode, or after a switch into it, where the REFpb rounds of one charge
+take most of a tREFI. The kept seeds show writes alone on 14 banks at L + 17
+CK (seed 11), L + 182 CK with a round of 642 CK in a tREFI of 911 CK (seed
+30), a switch from REFab at URGENT 7 into REFpb after which no column command
+issues (seed 106), a switching run with 23 bursts open (seed 121) and the
+large build at L + 71 CK (seed 2). With the testbench of ac52bd9 (``make test
+TESTS=top_probe``, where all six pass) the same seeds draw other
+configurations: reads alone in REFab mode at L + 1 CK (seed 11), a switching
+run at 6,000 CK (seed 30), writes alone in REFpb mode at L + 16 CK (seed 106),
+REFab mode at L + 17 CK (seed 121) and REFab mode at 7,377 CK in the large
+build (seed 2). The list therefore repeats none of these stalls as described,
+and only seed 106 runs REFpb near *L*. Writes alone to one row at tCCDS and
+tCCDL of 6 CK, in REFab mode at a long tREFI, trip the write queue's starve
+bound in both PCs from cycle 1,418 on (``top_probe_one_s601_small``), while
+every BRESP comes within 316 cycles. The same runs with reads alone passed.
+The processor times on 1997245 are 17, 20, 30, 10 and 21 s for the small runs
+in list order and 144 s for the large one, with its build.
+
+``top_probe_near_f_s202_small`` and ``top_probe_cross_f_s213_small`` run REFpb
+mode just above the round limit *F*, where W_REFI is largest, and the second
+commits 796 CK, below its *F* of 925 CK, half way through the traffic. On
+8f03d8b (``make test TESTS='^top_probe_(near|cross)_f_'``) they pass with
+worst waits of 580 and 5,026 cycles against progress bounds of 123,993 and
+210,658 cycles for one line. They were picked from twelve such small runs and
+two large ones outside the list, which all passed on ac52bd9 with worst waits
+of 216 to 5,026 cycles. Near *F* the bound runs to a million cycles and more,
+so these runs show that requests progress there but do not test the bound
+closely.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
@@ -486,7 +502,9 @@ read, from AR to its last beat, must finish within the age cap, a queue of
 older row hits, the bound W_REFI on the oldest aged request with the tREFI
 charges in its wait, the burst's other lines and the idle read latency. The
 test computes W_REFI from the specification's formulas for the timing set and
-fails where the specification states no bound. ``checker_timing_*`` commit
+fails where tREFI is not above 3R. W_REFI is not defined there, and the
+specification bounds the wait only by its progress bound on a queued request,
+which the test does not compute. ``checker_timing_*`` commit
 a timing set drawn from each seed, with long tCCDS and tCCDL, RL 63 with
 tRCD 48 and tRTW 57, a tRFCab up to 1,000 CK or a tRC well above tRAS plus
 tRP, and a random refresh mode, URGENT and AGE_CAP. Random bursts over eight
