@@ -443,6 +443,50 @@ function automatic int rtw_for(int rl, int wl);
   return (value < 2) ? 2 : value;
 endfunction
 
+// ---------------------------------------------------------------------------
+// Refresh latency and progress bounds
+
+// REFab latency L of the specification in CK. tRAS, tWR and tRP are each
+// rounded up to whole CK before the sum, as the specification's example does
+// with tRP, so L is never below the exact sum.
+function automatic int refab_latency(timing_t t);
+  int spare;
+  int drain;
+  int close;
+  spare = larger(int'(t.rcdrd), int'(t.rcdwr)) + 24;
+  drain = 2 * 4 * larger(int'(t.ccds), int'(t.ccdl)) +
+      larger(int'(t.rtw), int'(t.wl) + 2 + int'(t.wtrl));
+  close = larger(ceil_div(int'(t.ras_h), 2),
+                 spare + drain + int'(t.wl) + 2 + ceil_div(int'(t.wr_h), 2));
+  return 6 + close + ceil_div(int'(t.rp_h), 2) + larger(int'(t.rfcab), int'(t.rfcpb)) + 9;
+endfunction
+
+// Port's share of a burst's wait: its lines at tCCDL, RL and 12 cycles
+function automatic int port_share_cycles(axi_burst b, timing_t t);
+  int lines;
+  lines = ceil_div(b.total_bytes(), LINE_BYTES);
+  return ceil_div(2 * int'(t.ccdl) * lines, 3) + ceil_div(int'(t.rl), 3) + 12;
+endfunction
+
+// Wait of a burst from its handshake at any tREFI of at least L in REFab
+// mode, and in REFpb mode at or below the round limit F. The PC serves one
+// line in every two tREFI, which gives AGE_CAP + 2Q x ceil(2 x tREFI / 3),
+// and the port adds its share.
+function automatic int refab_progress_bound(axi_burst b, timing_t t, int refi_ck);
+  return 64 + 2 * QUEUE_DEPTH * ceil_div(2 * refi_ck, 3) + port_share_cycles(b, t);
+endfunction
+
+// Largest refresh debt of any SID, as the channel models count it
+function automatic int largest_refresh_debt();
+  int debt;
+  debt = 0;
+  foreach (channels[c])
+    for (int pc = 0; pc < 2; pc++)
+      for (int sid = 0; sid < (1 << SID_BITS); sid++)
+        debt = larger(debt, channels[c].refresh_debt(pc, sid));
+  return debt;
+endfunction
+
 task automatic write_timing_set(timing_t t);
   apb.write(REG_T_RL, t.rl);
   apb.write(REG_T_WL, t.wl);

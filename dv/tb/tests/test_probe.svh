@@ -1,19 +1,6 @@
 // Random probe of refresh and scheduling progress over timing sets, refresh
 // modes and traffic shapes
 
-// Halves to whole CK, rounded up
-function automatic int probe_ck(int halves);
-  return (halves + 1) / 2;
-endfunction
-
-function automatic int probe_div3(int ck);
-  return (ck + 2) / 3;
-endfunction
-
-function automatic int probe_max(int a, int b);
-  return (a > b) ? a : b;
-endfunction
-
 // A timing set drawn within the register ranges. Every value also keeps
 // the device's own relations (tRC covers tRAS + tRP, tRFCab covers tRFCpb,
 // tXS covers tRFCab, tCCDL and tWTRL cover tCCDS and tWTRS), the data bus
@@ -30,7 +17,7 @@ function automatic timing_t probe_draw_timing(bit slow);
   t.rp_h = 9'($urandom_range(90, 4));
   t.rtp_h = 9'($urandom_range(30, 2));
   t.wr_h = 9'($urandom_range(100, 2));
-  t.rc = 8'(probe_max((int'(t.ras_h) + int'(t.rp_h) + 1) / 2, $urandom_range(150, 4)));
+  t.rc = 8'(larger((int'(t.ras_h) + int'(t.rp_h) + 1) / 2, $urandom_range(150, 4)));
   t.rcdrd = 8'($urandom_range(slow ? 60 : 30, 4));
   t.rcdwr = 8'($urandom_range(slow ? 60 : 30, 4));
   t.rrd = 8'($urandom_range(8, 2));
@@ -43,29 +30,12 @@ function automatic timing_t probe_draw_timing(bit slow);
   t.rtw = 8'($urandom_range(rtw_for(t.rl, t.wl) + (slow ? 20 : 6), rtw_for(t.rl, t.wl)));
   t.rrefd = 8'($urandom_range(30, 2));
   t.rfcpb = 12'($urandom_range(250, 60));
-  t.rfcab = 12'(probe_max(t.rfcpb, $urandom_range(700, 200)));
+  t.rfcab = 12'(larger(t.rfcpb, $urandom_range(700, 200)));
   t.xs = 12'(t.rfcab + 10);
-  t.ap_rtp = 8'(probe_ck(t.rtp_h));
-  t.ap_wr = 8'(probe_ck(t.wr_h));
-  t.ap_ras = 8'(probe_ck(t.ras_h));
+  t.ap_rtp = 8'(ceil_div(int'(t.rtp_h), 2));
+  t.ap_wr = 8'(ceil_div(int'(t.wr_h), 2));
+  t.ap_ras = 8'(ceil_div(int'(t.ras_h), 2));
   return t;
-endfunction
-
-// The REFab latency L of the specification's refresh section, in CK
-function automatic int probe_least_refi(timing_t t);
-  int spare;
-  int drain;
-  spare = probe_max(t.rcdrd, t.rcdwr) + 24;
-  drain = 2 * 4 * probe_max(t.ccds, t.ccdl) + probe_max(t.rtw, t.wl + 2 + t.wtrl);
-  return 6 + probe_max(probe_ck(t.ras_h), spare + drain + t.wl + 2 + probe_ck(t.wr_h)) +
-      probe_ck(t.rp_h) + probe_max(t.rfcab, t.rfcpb) + 9;
-endfunction
-
-// Port's share of a burst's wait: its lines at tCCDL, RL and 12 cycles
-function automatic int probe_port_cycles(axi_burst b, timing_t t);
-  int lines;
-  lines = (b.total_bytes() + LINE_BYTES - 1) / LINE_BYTES;
-  return probe_div3(2 * t.ccdl * lines) + probe_div3(t.rl) + 12;
 endfunction
 
 // W_REFI of the scheduling section, zero where tREFI is not above 3R
@@ -76,16 +46,15 @@ function automatic longint probe_aged_wait_refi(timing_t t, int refi_ck);
   return ((aged_wait_bound(t) + cost) * refi_ck + refi_ck - 3 * cost - 1) / (refi_ck - 3 * cost);
 endfunction
 
-// Progress bound at any tREFI of at least L. One line in two tREFI gives
-// AGE_CAP + 2Q x ceil(2 x tREFI / 3) in REFab mode and in REFpb mode at or
-// below F. REFpb rounds above F serve one line in every W_REFI, so a run
-// with REFpb takes the larger of both.
+// Progress bound at any tREFI of at least L. REFpb rounds above F serve one
+// line in every W_REFI, so a run with REFpb takes the larger of both bounds.
 function automatic int probe_progress_bound(axi_burst b, timing_t t, int refi_ck, int mode);
-  longint bound;
-  bound = 64 + 2 * QUEUE_DEPTH * probe_div3(2 * refi_ck);
+  int bound;
+  bound = refab_progress_bound(b, t, refi_ck);
   if (mode != 0 && refi_ck > refi_round_limit(t))
-    bound = probe_max(bound, 64 + 2 * QUEUE_DEPTH * probe_aged_wait_refi(t, refi_ck));
-  return int'(bound) + probe_port_cycles(b, t);
+    bound = larger(bound, 64 + 2 * QUEUE_DEPTH * int'(probe_aged_wait_refi(t, refi_ck)) +
+                   port_share_cycles(b, t));
+  return bound;
 endfunction
 
 // Read bound of a run of reads alone in REFab mode, where tREFI is above
@@ -97,9 +66,9 @@ function automatic int probe_read_bound(axi_burst b, timing_t t, int refi_ck);
   int cost;
   cost = charge_wait(t);
   if (refi_ck <= 3 * cost) return 0;
-  line = 64 + probe_div3(2 * t.ccdl * QUEUE_DEPTH) + aged_wait_bound(t) + cost;
+  line = 64 + ceil_div(2 * int'(t.ccdl) * QUEUE_DEPTH, 3) + aged_wait_bound(t) + cost;
   return int'((line * refi_ck + refi_ck - 3 * cost - 1) / (refi_ck - 3 * cost)) +
-      probe_port_cycles(b, t);
+      port_share_cycles(b, t);
 endfunction
 
 // One burst on the chosen banks and rows of a port: mostly one 64 B line,
@@ -173,14 +142,14 @@ task automatic test_probe();
   if ($test$plusargs("STANDARD")) t = standard_timing();
   if ($value$plusargs("CCDS=%d", value)) t.ccds = 8'(value);
   if ($value$plusargs("CCDL=%d", value)) t.ccdl = 8'(value);
-  least = probe_least_refi(t);
+  least = refab_latency(t);
   case ($urandom_range(9))
     0, 1, 2, 3: refi_ck = least + $urandom_range(20);
     4, 5, 6: refi_ck = least + $urandom_range(300);
-    default: refi_ck = probe_max(least, $urandom_range(8000, 3000));
+    default: refi_ck = larger(least, $urandom_range(8000, 3000));
   endcase
-  if ($test$plusargs("LONG")) refi_ck = probe_max(least, $urandom_range(8000, 3000));
-  if ($test$plusargs("NEAR_F")) refi_ck = probe_max(least, refi_round_limit(t) + $urandom_range(300));
+  if ($test$plusargs("LONG")) refi_ck = larger(least, $urandom_range(8000, 3000));
+  if ($test$plusargs("NEAR_F")) refi_ck = larger(least, refi_round_limit(t) + $urandom_range(300));
   mode = $urandom_range(2);
   urgent = $urandom_range((mode == 1) ? 8 : 7, 1);
   case ($urandom_range(3))
@@ -259,7 +228,7 @@ task automatic test_probe();
     @(posedge clk);
     if (refi_change > 0 && n == run_cycles / 2) begin
       refi_commit(refi_change);
-      refi_ck = probe_max(refi_ck, refi_change);
+      refi_ck = larger(refi_ck, refi_change);
     end
     if (mode == 2 && n < run_cycles && n % switch_every == switch_every - 1) begin
       per_bank = !per_bank;
@@ -277,11 +246,7 @@ task automatic test_probe();
       end
     end
 
-    foreach (channels[c])
-      for (int pc = 0; pc < 2; pc++)
-        for (int sid = 0; sid < (1 << SID_BITS); sid++)
-          if (channels[c].refresh_debt(pc, sid) > worst_debt)
-            worst_debt = channels[c].refresh_debt(pc, sid);
+    worst_debt = larger(worst_debt, largest_refresh_debt());
 
     // Before its handshake a burst is timed from its submission
     for (int k = open_bursts.size() - 1; k >= 0; k--) begin

@@ -20,27 +20,6 @@ function automatic timing_t refpb_least_timing(int set);
   return t;
 endfunction
 
-// REFab latency L of the specification for a timing set, rounded up to
-// whole CK. Terms in halves of a CK are added before the rounding.
-function automatic int refpb_least_latency(timing_t t);
-  int spare;
-  int drain;
-  int close_halves;
-  spare = ((t.rcdrd > t.rcdwr) ? int'(t.rcdrd) : int'(t.rcdwr)) + 24;
-  drain = 2 * 4 * ((t.ccds > t.ccdl) ? int'(t.ccds) : int'(t.ccdl)) +
-      ((int'(t.rtw) > int'(t.wl) + 2 + int'(t.wtrl)) ? int'(t.rtw) : int'(t.wl) + 2 + int'(t.wtrl));
-  close_halves = 2 * (spare + drain + int'(t.wl) + 2) + int'(t.wr_h);
-  if (int'(t.ras_h) > close_halves) close_halves = int'(t.ras_h);
-  return 6 + (close_halves + int'(t.rp_h) + 1) / 2 +
-      ((t.rfcab > t.rfcpb) ? int'(t.rfcab) : int'(t.rfcpb)) + 9;
-endfunction
-
-// Wait bound of a request from its AR or AW handshake to its last beat or
-// BRESP. The port's share of the bound takes ceil(RL / 3) of the live set.
-function automatic int refpb_least_bound(axi_burst b, int refi_ck, timing_t t);
-  return refi_least_bound(b, refi_ck) + (int'(t.rl) + 2) / 3 - (int'(standard_timing().rl) + 2) / 3;
-endfunction
-
 // A 64 B line or a narrow single beat on one of a few rows of a few banks
 function automatic axi_burst refpb_least_burst(int port, int banks, int rows, int write_pct);
   axi_burst b;
@@ -135,7 +114,7 @@ task automatic test_refpb_least();
   void'($value$plusargs("ROWS=%d", rows));
   void'($value$plusargs("WRITE_PCT=%d", write_pct));
   t = refpb_least_timing(set);
-  least = refpb_least_latency(t);
+  least = refab_latency(t);
   refi_ck = least + above;
   t.refi = REFI_BITS'(refi_ck);
   $display("tb_hbmc: timing set %0d, least tREFI %0d CK, tREFI %0d CK, round limit %0d CK, REFpb, URGENT %0d",
@@ -173,7 +152,7 @@ task automatic test_refpb_least();
         // Before its handshake a burst is timed from its submission
         since = (open_bursts[p][k].t_addr >= 0) ? open_bursts[p][k].t_addr :
             open_bursts[p][k].t_queued;
-        if (cycle - since > refpb_least_bound(open_bursts[p][k], refi_ck, t))
+        if (cycle - since > refab_progress_bound(open_bursts[p][k], t, refi_ck))
           stalled = open_bursts[p][k];
       end
       if (n < run_cycles && open_bursts[p].size() < open_limit) begin
@@ -185,18 +164,14 @@ task automatic test_refpb_least();
       end
     end
 
-    foreach (channels[c])
-      for (int pc = 0; pc < 2; pc++)
-        for (int sid = 0; sid < (1 << SID_BITS); sid++)
-          if (channels[c].refresh_debt(pc, sid) > worst_debt)
-            worst_debt = channels[c].refresh_debt(pc, sid);
+    worst_debt = larger(worst_debt, largest_refresh_debt());
     foreach (channels[c]) violations += channels[c].violation_total();
   end
 
   if (stalled != null)
     tb_fail($sformatf("cycle %0d: %s, submitted at cycle %0d, AR or AW at cycle %0d, open for more than %0d cycles at tREFI %0d CK",
                       cycle, stalled.describe(), stalled.t_queued, stalled.t_addr,
-                      refpb_least_bound(stalled, refi_ck, t), refi_ck));
+                      refab_progress_bound(stalled, t, refi_ck), refi_ck));
   if (violations != 0)
     tb_fail($sformatf("cycle %0d: the channel models reported %0d violations", cycle, violations));
   if (stalled != null || violations != 0) begin
@@ -216,11 +191,11 @@ task automatic test_refpb_least();
     waited = int'(sent[k].t_done - sent[k].t_addr);
     if (sent[k].is_write && waited > worst_write) worst_write = waited;
     if (!sent[k].is_write && waited > worst_read) worst_read = waited;
-    if (waited > refpb_least_bound(sent[k], refi_ck, t))
+    if (waited > refab_progress_bound(sent[k], t, refi_ck))
       tb_fail($sformatf("%s: %0d cycles from cycle %0d to its %s, more than %0d",
                         sent[k].describe(), waited, sent[k].t_addr,
                         sent[k].is_write ? "BRESP" : "last beat",
-                        refpb_least_bound(sent[k], refi_ck, t)));
+                        refab_progress_bound(sent[k], t, refi_ck)));
   end
   if (finished != sent.size())
     tb_fail($sformatf("%0d of %0d requests never completed", sent.size() - finished, sent.size()));
@@ -229,7 +204,7 @@ task automatic test_refpb_least();
   refpb_least_last_commands();
   $display("tb_hbmc: %0d requests, worst wait %0d cycles (read) and %0d (write), bound %0d for one line",
            finished, worst_read, worst_write,
-           refpb_least_bound(make_burst(0, 0, 0, 0, 0), refi_ck, t));
+           refab_progress_bound(make_burst(0, 0, 0, 0, 0), t, refi_ck));
   $display("tb_hbmc: largest debt %0d, REFRESH_ALARM %0d", worst_debt, alarms);
   foreach (decoders[c])
     for (int pc = 0; pc < 2; pc++) begin
