@@ -324,7 +324,7 @@ by an update after initialization. Each port keeps four random requests
 waiting, 64 B lines and single narrow beats with 45% writes, on three rows of
 three banks. The checks are those of ``top_refi_least_*`` without the
 rolling-window count from the log, which the channel models make themselves.
-The bound takes ceil(RL / 3) from the live set. A request past its bound
+The bound takes tCCDL and ceil(RL / 3) from the live set. A request past its bound
 stops the run and prints the last ACT, RD and WR of every PC. The bound is
 the one for tREFI at or below the round limit *F*, so the test also computes
 *F* and stops with an error where tREFI is above it. The small runs send
@@ -377,10 +377,11 @@ traffic for 15,000 cycles and the large ones for 8,000.
 Every run passes with a largest debt of 2 (1 at URGENT 1, 4 at URGENT 4), no
 REFRESH_ALARM and worst waits of 386 to 832 cycles in the small build and 550
 to 967 cycles in the large one, against bounds of 22,997 to 29,269 and 45,909
-to 49,877 cycles for one line. On 1997245 every run of sets 1 and 2 stopped
-with a request past its bound while the standard set passed. In the small
-build one PC or both sent no ACT after CK 7,674 to 15,783, and in the large
-build every PC stopped by CK 4,813.
+to 49,877 cycles for one line. On 1997245 every run of sets 1 and 2 stops
+with a request past its bound, while the standard set passes (see `Runs
+before and after the refresh and pick mends`_). In the small build the PC that
+stalls, or both, sends no ACT after CK 3,411 to 11,548, and in the large build
+every PC stops by CK 4,713.
 ``top_probe_*`` draw a whole configuration from their seed. The timing set
 is the standard one or random within the register ranges, with the device's
 own relations kept (tRC covers tRAS + tRP, tRFCab covers tRFCpb, tXS is
@@ -410,20 +411,17 @@ to its BRESP, and the wait of the oldest aged write in its queue is left to
 the queue's checker. Each log prints the draw, so a failing seed can be
 repeated with the plusargs that override it.
 
-On 1997245 about 200 small and 11 large runs were made, and every seed
-kept in the list fails there. Most failures were a request past the
-progress bound in REFpb mode, or after a switch into it, where the REFpb
-rounds of one charge take most of a tREFI. The kept seeds show writes alone
-on 14 banks at L + 17 CK (seed 11), L + 182 CK with a round of 642 CK in a
-tREFI of 911 CK (seed 30), a switch from REFab at URGENT 7 into REFpb after
-which no column command issues (seed 106), a switching run with 23 bursts
-open (seed 121) and the large build at L + 71 CK (seed 2). Writes alone to
-one row at tCCDS and tCCDL of 6 CK, in REFab mode at a long tREFI, trip the
-write queue's starve bound in both PCs from cycle 1,418 on
-(``top_probe_one_s601_small``), while every BRESP comes within 316 cycles.
-The same runs with reads alone passed. The processor times on 1997245 are
-17, 20, 30, 10 and 21 s for the small runs in list order and 144 s for the
-large one, with its build.
+On 1997245 about 200 small and 11 large runs were made. Most failures were
+a request past the progress bound in REFpb mode, or after a switch into it,
+where the REFpb rounds of one charge take most of a tREFI. The seeds of the
+first five list lines were kept from those runs, but the draw from a seed has
+changed since, and they no longer draw a stalling configuration. They now
+draw REFab at L + 1 CK (seed 11), switching at a long tREFI (seed 30), REFpb
+at L + 16 CK with writes alone (seed 106), REFab at L + 17 CK (seed 121) and
+REFab at a long tREFI in the large build (seed 2), and all five pass on
+1997245. Writes alone to one row at tCCDS and tCCDL of 6 CK, in REFab mode at
+a long tREFI, trip the write queue's starve bound in both PCs on 1997245
+(``top_probe_one_s601_small``), while every BRESP comes within 157 cycles.
 
 ``top_map_check_back_to_back_*`` makes the map of every port illegal, with
 DRAM line-address bits 0 and 1 selecting the same bit, and then writes
@@ -542,6 +540,120 @@ other queue is empty. Under such traffic a line of the other kind is nearly
 always waiting between its handshake and its first column command, so the
 pins show almost no cycle that W covers, and no stated bound applies to the
 rest.
+
+Runs before and after the refresh and pick mends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests that came with the two mends of this release were run on the RTL
+before them (``rtl/`` of 1997245) and after them (5873388, whose ``rtl/`` is
+that of 268a1f0), each time with the testbench of 5873388. The small and the
+large tests went through ``make test TESTS='...' SIM_JOBS=1`` in two separate
+runs, so that at most one large test ran at a time. The refresh unit tests do
+not build on 1997245 with the file list of 5873388, which names the refresh
+mode checker that came with the mend, so the copy before the mends takes
+``dv/unit/refresh/tb_refresh.f`` of 1997245 as well. The cycles are those of
+the whole run, up to the stop where a run was stopped, and W includes the 4
+cycles of the insert.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - 1997245
+     - 5873388
+     - Cycles on 1997245
+     - Cycles on 5873388
+   * - ``top_refpb_least_small``, ``_u1_small``, ``_u4_small``,
+       ``_above50_small``, ``_above100_small``, ``_set2_small``
+     - fail, a request past the wait bound
+     - pass
+     - 27,287 to 31,223
+     - 15,515 to 15,725
+   * - ``top_refpb_least_large``
+     - fail, a request past the wait bound
+     - pass
+     - 50,447
+     - 8,912
+   * - ``top_refpb_least_standard_small``, ``_standard_large``
+     - pass
+     - pass
+     - 15,638 and 14,512
+     - 15,501 and 8,917
+   * - ``top_probe_s11_small``, ``_s30_small``, ``_s106_small``,
+       ``_s121_small``
+     - pass
+     - pass
+     - 12,482 to 13,915
+     - 12,481 to 13,938
+   * - ``top_probe_s2_large``
+     - pass
+     - pass
+     - 6,961
+     - 7,065
+   * - ``top_probe_one_s601_small``
+     - fail, assertion ``a_write_starve_bound`` in both PCs (the
+       testbench's own checks pass)
+     - pass
+     - 12,480
+     - 12,485
+   * - ``refresh_round_limit``, ``_small``
+     - fail, no REFab at the round limit and no REFpb one CK above it
+     - pass
+     - 20 tREFI
+     - 20 tREFI
+   * - ``aged_pick_read_row_small``, ``_s2_small``
+     - fail, the oldest aged read waits up to 420 and 566 cycles against
+       W of 147
+     - pass
+     - 6,566 and 6,558
+     - 6,579 and 6,579
+   * - ``aged_pick_write_row_small``
+     - fail, the oldest aged write waits up to 880 cycles against W of
+       147, and assertion ``a_write_starve_bound``
+     - pass
+     - 6,512
+     - 6,523
+   * - ``aged_pick_long_ccd_small``
+     - fail, a read past its line bound (1,084 cycles against 1,083), and
+       assertion ``a_read_starve_bound``
+     - pass
+     - 4,787
+     - 12,673
+   * - ``aged_pick_read_row_large``
+     - fail, the oldest aged read waits up to 768 cycles against W of 322
+     - pass
+     - 3,860
+     - 3,878
+   * - ``aged_pick_write_row_large``
+     - fail, the oldest aged write waits up to 1,426 cycles against W of
+       322, and assertion ``a_write_starve_bound``
+     - pass
+     - 2,703
+     - 2,706
+   * - ``txq_offer_cadence_q64``
+     - fail, a read held off for 4,000 cycles at a grant period of 8
+       while 442 younger reads passed it
+     - pass
+     - 7,979
+     - 4,677
+   * - ``txq_offer_cadence_q32``
+     - pass, at most 2 younger reads passed
+     - pass
+     - 3,096
+     - 3,263
+   * - ``txq_window_order_q64``, ``_q32``
+     - fail, a read overtaken by 209 and 117 younger row hits
+     - pass
+     - 3,271 and 3,143
+     - 3,271 and 3,143
+
+Every test passes after the mends. Eight of the 27 also pass before them, so
+they do not show either fault. The two runs of the standard set are meant to
+pass there, because its REFpb round leaves enough of tREFI. The five
+``top_probe_*`` seeds no longer draw the configurations they were kept for,
+and ``txq_offer_cadence_q32`` finds its read served within 244 cycles on
+1997245 at both grant periods. The refresh fault is therefore shown at the top
+level only by the seven ``top_refpb_least_*`` runs of sets 1 and 2.
 
 Release soak
 ~~~~~~~~~~~~
