@@ -374,9 +374,9 @@ traffic for 15,000 cycles and the large ones for 8,000.
      - 2
      - least
 
-Every run passes with a largest debt of 2 (1 at URGENT 1, 4 at URGENT 4), no
-REFRESH_ALARM and worst waits of 386 to 832 cycles in the small build and 550
-to 967 cycles in the large one, against bounds of 22,997 to 29,269 and 45,909
+Under ``make test`` on 5873388 every run passes with a largest debt of 2 (1
+at URGENT 1, 4 at URGENT 4), no REFRESH_ALARM and worst waits of 384 to 863
+cycles in the small build and 523 to 870 cycles in the large one, against bounds of 22,997 to 29,269 and 45,909
 to 49,877 cycles for one line. On 1997245 every run of sets 1 and 2 stops
 with a request past its bound, while the standard set passes (see `Runs
 before and after the refresh and pick mends`_). In the small build the PC that
