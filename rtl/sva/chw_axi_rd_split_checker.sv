@@ -2,9 +2,12 @@
 module chw_axi_rd_split_checker
   import chw_pkg::*;
   import chw_axi_pkg::*;
-(
+#(
+    parameter int SID_BITS = 2
+) (
     input logic       clk,
     input logic       rst_n,
+    input map_cfg_t   cfg_map,
     input logic       s_axi_arvalid,
     input logic       s_axi_arready,
     input logic       pending_valid_q,
@@ -55,6 +58,50 @@ module chw_axi_rd_split_checker
   ) && $stable(
       beat_decerr
   ));
+  // The beat's DRAM line is the map of its own line. The AR port and the
+  // held bursts go through two copies of the map, so a wrong select between
+  // them would show here. A map write between the load and the check is
+  // skipped, because the line was mapped with the earlier map.
+  map_cfg_t load_map_q;
+  dram_line_t ref_dram_line;
+  logic ref_decerr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_map_q <= '0;
+    else if (!beat_valid || beat_ready) load_map_q <= cfg_map;
+  end
+
+  // Reference map, written from the register description
+  function automatic dram_line_t map_line(input map_cfg_t map, input axi_line_t line);
+    logic [(1 << LINE_ADDR_SEL_BITS)-1:0] padded;
+    dram_line_t mapped;
+    padded = (1 << LINE_ADDR_SEL_BITS)'(line);
+    for (int bit_index = 0; bit_index < LINE_ADDR_BITS; bit_index++) begin
+      mapped[bit_index] = padded[map.sel[bit_index]];
+    end
+    for (int bank_bit = 0; bank_bit < BANK_BITS; bank_bit++) begin
+      if (bank_bit < BA_BITS + SID_BITS) begin
+        mapped.bank[bank_bit] = mapped.bank[bank_bit] ^ (^(mapped.row & map.xor_mask[bank_bit]));
+      end else begin
+        mapped.bank[bank_bit] = 1'b0;
+      end
+    end
+    return mapped;
+  endfunction
+
+  function automatic logic map_decerr(input map_cfg_t map, input axi_line_t line);
+    return ({1'b0, line} >= (AXI_LINE_BITS + 1)'(map.capacity_lines)) ||
+        (map.train_row_en && map_line(map, line).row == map.train_row);
+  endfunction
+
+  assign ref_dram_line = map_line(cfg_map, beat.line);
+  assign ref_decerr = map_decerr(cfg_map, beat.line);
+
+  a_beat_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && cfg_map == load_map_q |->
+      beat_dram_line == ref_dram_line && beat_decerr == ref_decerr);
+
   a_beat_insert :
   assert property (@(posedge clk) disable iff (!rst_n) beat_insert == (beat_valid && !beat_decerr));
 
@@ -92,9 +139,12 @@ module chw_axi_rd_split_checker
 
 endmodule
 
-bind chw_axi_rd_split chw_axi_rd_split_checker u_chw_axi_rd_split_checker (
+bind chw_axi_rd_split chw_axi_rd_split_checker #(
+    .SID_BITS(SID_BITS)
+) u_chw_axi_rd_split_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .cfg_map        (cfg_map),
     .s_axi_arvalid  (s_axi_arvalid),
     .s_axi_arready  (s_axi_arready),
     .pending_valid_q(pending_valid_q),
