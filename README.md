@@ -432,3 +432,14 @@ a test, a probe, or a review of the design or of its tests.
 - `sched_storm_age4_large` takes 2,118 cycles on the final RTL against 1,907
   before the column offer was kept while the window is full, and the cause
   was not traced. `sched_mix_s2_large` takes 9% fewer cycles.
+- Of the tests added with the REFpb and pick mends, `top_refpb_least_standard_*`,
+  the five kept `top_probe_s*` seeds and `txq_offer_cadence_q32` also pass on
+  the RTL before the mends, so at the top level only the seven
+  `top_refpb_least_*` runs of the two longer timing sets show the REFpb
+  stall, and the probe seeds no longer draw the configurations they were kept
+  for (see `doc/verification.rst`, Runs before and after the refresh and pick
+  mends).
+- The margin of the round limit F (`SPLIT_MARGIN_CK`, 64 x S + 31) is a
+  parameter of three refresh modules with the same default, and the refresh
+  proofs set it to 0, so they prove the REFpb and REFab choice at a limit
+  below the specification's F.
