@@ -41,9 +41,12 @@ run_mutant() {
     esac
   done
   # One simulation and one build thread, as in the test runner, because each
-  # run holds a single job slot
+  # run holds a single job slot. The first error decides the verdict, so the
+  # run stops there. Some faults go on to print a million errors or stall
+  # the simulator, which cost more than all the passing runs together.
   (cd "$tree" && "$root/scripts/slot.sh" timeout 900 poppy sim --timescale 1ns/1ps --threads 1 \
-     --build-threads 1 -F "$flist" --top "$top" --seed "$seed" "${args[@]}") >"$tree/sim.log" 2>&1
+     --build-threads 1 --stop-after-errors 1 -F "$flist" --top "$top" --seed "$seed" "${args[@]}") \
+    >"$tree/sim.log" 2>&1
   local rc=$?
   if grep -qE '^[^ ]+:[0-9]+: error:' "$tree/sim.log"; then
     echo "NOBUILD $id $unit"
