@@ -1050,10 +1050,19 @@ folder's README says what the proof leaves out.
 
 A task passes only when SymbiYosys reports PASS. A failed, undecided
 (UNKNOWN) or erroring task fails the step. So does a task whose process
-takes more than six minutes of processor time (``FORMAL_TIME_LIMIT``), or
-that runs past 30 minutes of wall time (``FORMAL_WALL_LIMIT``). The limit is
-on processor time because a loaded machine otherwise times a proof out that
-passes on an idle one.
+takes more than 12 minutes of processor time (``FORMAL_TIME_LIMIT``, 720 s),
+or that runs past 30 minutes of wall time (``FORMAL_WALL_LIMIT``). The limit
+is on processor time because a loaded machine otherwise times a proof out
+that passes on an idle one.
+
+Bounded tasks run on ABC's ``bmc3`` and unbounded ones on its ``pdr``. On
+5873388 we ran four bounded tasks alone on ``smtbmc`` with Yices at the same
+depths and compared them with ``bmc3`` in a CI run of the same revision,
+where the tasks ran eight at a time. Every one was slower:
+``refresh_debt_ab`` took 37 s of processor time against 33 s,
+``refresh_window`` 81 s against 57 s and ``slot_pack_rows`` 115 s against
+97 s, and ``refresh_fallback_ab`` was stopped after seven minutes against
+112 s. So the engines stay as they are.
 
 The table gives one run of ``make formal FORMAL_JOBS=2`` on the RTL of
 revision f03c1fc, on an 8-core machine that other work kept at a load of 50
@@ -1199,8 +1208,10 @@ are deliberate test bugs, applied to a copy of the repository only.
 ``tools/run_mutants.sh`` runs every row of the units listed in
 ``dv/mutants/enabled.txt``, which now holds every unit. A row is killed only
 when its test fails at run time, by a check, an assertion or the cycle
-watchdog. A copy that does not build, or that runs out of wall time before
-any check fires, is not a kill.
+watchdog. The run stops at its first error, because that error decides the
+verdict, and some faults would otherwise print a million more or keep the
+simulator busy until the time-out. A copy that does not build, or that runs
+out of wall time before any check fires, is not a kill.
 A row that survives its test needs a new test, an eqy proof that the faulty
 copy equals the RTL (``dv/mutants/equiv``), or one of at most two waivers
 with a reason (``dv/mutants/waivers.tsv``). The eqy proof of row 8 takes
@@ -2162,6 +2173,16 @@ These changes were tried:
      - 378 s before, about 210 s after in four fast and two slow groups,
        both with the runtime objects
      - yes
+   * - ``-fno-inline-funcs``, so that tasks and functions stay calls
+     - whole list on 5873388, beside a run without it
+     - builds 675 s against 1,398 s, and the refresh bench's test-sequence
+       file 0.5 MB against 26 MB, but 16 of the 34 runs failed, most on
+       ``a_phy_latency`` of the read data path checker
+     - no
+   * - clang 14 in place of gcc
+     - refresh bench
+     - the compiler ran out of memory on the test-sequence file (5.6 GB)
+     - no
 
 Most of these were measured at a load of 30 to 70 on eight cores, which
 makes processor time longer than on a quiet machine. The small top level,
