@@ -681,9 +681,11 @@ module hbm3_channel_model
   // Host write UI against the write eyes at the codes it is sent on
   function automatic void check_write_eye(int pc, longint ui, bit valid);
     hbm3_burst burst;
-    phy_delay_t delay = phy_delay[pc];
-    string where = "";
+    phy_delay_t delay;
+    string where;
     if (!valid || !data_bus.write_ui[pc].exists(ui)) return;
+    delay = phy_delay[pc];
+    where = "";
     burst = data_bus.write_ui[pc][ui];
     if (burst.training || burst == off_eye_burst[pc]) return;
 
@@ -718,34 +720,47 @@ module hbm3_channel_model
                 ));
   endfunction
 
+  // A PC with no valid write UI, no read enable and no burst due in this
+  // cycle has nothing to check or drive, so its UI are skipped
+  function automatic bit lanes_idle(int pc);
+    longint first_ui = UI_PER_CYCLE * frame;
+    longint due;
+    if ($countones(phy_wr[pc].valid) != 0 || $countones(phy_rd_en[pc]) != 0) return 1'b0;
+    if (data_bus.write_ui[pc].first(due) && due < first_ui + UI_PER_CYCLE) return 1'b0;
+    if (data_bus.read_ui[pc].first(due) && due < first_ui + UI_PER_CYCLE) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic void data_frame();
     ui_pins_t driven;
     ui_pins_t captured;
     longint ui;
     bit dpar_error;
     for (int pc = 0; pc < MAX_PCS; pc++) begin
-      for (int slot = 0; slot < UI_PER_CYCLE; slot++) begin
-        ui = UI_PER_CYCLE * frame + slot;
-        driven.dq = phy_wr[pc].dq[slot];
-        driven.dbi = phy_wr[pc].dbi[slot];
-        driven.ecc = phy_wr[pc].ecc[slot];
-        driven.sev = '0;
-        driven.dpar = phy_wr[pc].dpar[slot];
-        check_write_eye(pc, ui, phy_wr[pc].valid[slot] === 1'b1);
-        dpar_error = data_bus.write_ui_step(pc, ui, phy_wr[pc].valid[slot] === 1'b1, driven,
-                                            phy_delay[pc], mr[0][5]);
-        if (dpar_error && !wdqs_training()) begin
-          derr_next[pc][slot/UI_PER_CK] = 1'b1;
-          tb_cover_pkg::hit("dpar_write_error");
-        end
+      if (!lanes_idle(pc)) begin
+        for (int slot = 0; slot < UI_PER_CYCLE; slot++) begin
+          ui = UI_PER_CYCLE * frame + slot;
+          driven.dq = phy_wr[pc].dq[slot];
+          driven.dbi = phy_wr[pc].dbi[slot];
+          driven.ecc = phy_wr[pc].ecc[slot];
+          driven.sev = '0;
+          driven.dpar = phy_wr[pc].dpar[slot];
+          check_write_eye(pc, ui, phy_wr[pc].valid[slot] === 1'b1);
+          dpar_error = data_bus.write_ui_step(pc, ui, phy_wr[pc].valid[slot] === 1'b1, driven,
+                                              phy_delay[pc], mr[0][5]);
+          if (dpar_error && !wdqs_training()) begin
+            derr_next[pc][slot/UI_PER_CK] = 1'b1;
+            tb_cover_pkg::hit("dpar_write_error");
+          end
 
-        captured = data_bus.read_ui_step(pc, ui, phy_rd_en[pc][slot] === 1'b1, phy_delay[pc]);
-        read_next[pc].valid[slot] = (phy_rd_en[pc][slot] === 1'b1);
-        read_next[pc].dq[slot] = captured.dq;
-        read_next[pc].dbi[slot] = captured.dbi;
-        read_next[pc].ecc[slot] = captured.ecc;
-        read_next[pc].sev[slot] = captured.sev;
-        read_next[pc].dpar[slot] = captured.dpar;
+          captured = data_bus.read_ui_step(pc, ui, phy_rd_en[pc][slot] === 1'b1, phy_delay[pc]);
+          read_next[pc].valid[slot] = (phy_rd_en[pc][slot] === 1'b1);
+          read_next[pc].dq[slot] = captured.dq;
+          read_next[pc].dbi[slot] = captured.dbi;
+          read_next[pc].ecc[slot] = captured.ecc;
+          read_next[pc].sev[slot] = captured.sev;
+          read_next[pc].dpar[slot] = captured.dpar;
+        end
       end
 
       // Phase detector while WDQS runs in WDQS-to-CK mode

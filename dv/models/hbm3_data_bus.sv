@@ -238,14 +238,17 @@ package hbm3_data_pkg;
         ) : off_eye(
             delay.rd_code[group], read_eye_low[pc][group], read_eye_high[pc][group]
         );
-        for (int lane = 0; lane < DBI_BITS; lane++) begin
-          bit lane_bad;
-          if (!GROUP_DBI[group][lane] || !dbi_eye_set[pc][lane]) continue;
-          lane_bad = write ? off_eye(delay.wr_code[group], dbi_write_eye_low[pc][lane],
-                                     dbi_write_eye_high[pc][lane]) : off_eye(
-              delay.rd_code[group], dbi_read_eye_low[pc][lane], dbi_read_eye_high[pc][lane]);
-          if (lane_bad && stuck) pins.dbi[lane] = 1'b0;
-          else if (lane_bad) pins.dbi[lane] = ~pins.dbi[lane];
+        // DBI pins with eyes of their own
+        if (dbi_eye_set[pc] != '0) begin
+          for (int lane = 0; lane < DBI_BITS; lane++) begin
+            bit lane_bad;
+            if (!GROUP_DBI[group][lane] || !dbi_eye_set[pc][lane]) continue;
+            lane_bad = write ? off_eye(delay.wr_code[group], dbi_write_eye_low[pc][lane],
+                                       dbi_write_eye_high[pc][lane]) : off_eye(
+                delay.rd_code[group], dbi_read_eye_low[pc][lane], dbi_read_eye_high[pc][lane]);
+            if (lane_bad && stuck) pins.dbi[lane] = 1'b0;
+            else if (lane_bad) pins.dbi[lane] = ~pins.dbi[lane];
+          end
         end
         if (!bad) continue;
         if (stuck) begin
@@ -268,13 +271,15 @@ package hbm3_data_pkg;
     // One write UI; returns the DPAR error seen at the pins (for DERR)
     function bit write_ui_step(int pc, longint ui, logic valid, ui_pins_t driven, phy_delay_t delay,
                                bit dpar_check);
-      ui_pins_t received = skew(driven, pc, delay, 1'b1);
+      ui_pins_t received = '0;
       bit dpar_error = 1'b0;
       hbm3_burst burst;
       int index;
       logic [DBI_BITS-1:0] expected_dbi;
       logic [DQ_BITS-1:0] raw;
 
+      // The eyes act on valid UI only
+      if (valid) received = skew(driven, pc, delay, 1'b1);
       if (valid && dpar_check)
         dpar_error = ^{received.dq, received.dbi, received.ecc, received.dpar};
 

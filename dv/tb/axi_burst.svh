@@ -43,6 +43,9 @@ class axi_burst;
   // Reference model bookkeeping for reads
   byte unsigned snapshot[$];
   bit snapshot_known[$];
+  // Order and write key of the value each byte held at AR
+  longint snapshot_order[$];
+  longint snapshot_key[$];
   // State of each 32 B half at AR, two per beat
   half_state_e half_state[$];
   // Writes: state of each touched 32 B half when the write started

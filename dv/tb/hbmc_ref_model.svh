@@ -40,8 +40,6 @@ class hbmc_ref_model;
   byte unsigned mem[MAX_PORTS][longint unsigned];
   longint mem_order[MAX_PORTS][longint unsigned];
   int mem_beat[MAX_PORTS][longint unsigned];
-  longint snapshot_order[axi_burst][$];
-  longint snapshot_key[axi_burst][$];
   // Reads of a port take effect in insertion order (AR order, then beat
   // order), so the compared beats of each line must fit one rising sequence
   // of points. Views of beats older than every open read fold into a floor.
@@ -471,8 +469,8 @@ class hbmc_ref_model;
     b.snapshot.delete();
     b.snapshot_known.delete();
     b.half_state.delete();
-    snapshot_order[b] = {};
-    snapshot_key[b] = {};
+    b.snapshot_order.delete();
+    b.snapshot_key.delete();
     for (int i = 0; i <= int'(b.len); i++) begin
       b.beat_lanes(i, lo, hi);
       line = longint'(b.beat_line_addr(i));
@@ -482,8 +480,8 @@ class hbmc_ref_model;
         known = (k >= lo && k <= hi) ? byte_known(b.port, line + k, value) : 0;
         b.snapshot.push_back(value);
         b.snapshot_known.push_back(known);
-        snapshot_order[b].push_back(byte_order(b.port, line + k));
-        snapshot_key[b].push_back(byte_key(b.port, line + k));
+        b.snapshot_order.push_back(byte_order(b.port, line + k));
+        b.snapshot_key.push_back(byte_key(b.port, line + k));
       end
     end
     for (int k = 0; k < pending_writes[b.port].size(); k++)
@@ -555,6 +553,27 @@ class hbmc_ref_model;
     return 0;
   endfunction
 
+  // A beat of an overlapping write that meets the bytes of a read beat, with
+  // its lanes worked out once for the whole read beat
+  typedef struct {
+    axi_burst burst;
+    int beat;
+    longint order;
+    longint key;
+    bit sure;
+    longint unsigned line;
+    int lo;
+    int hi;
+  } write_beat_t;
+
+  function bit write_beat_byte(write_beat_t w, longint unsigned addr, output byte unsigned value);
+    value = 0;
+    if (addr < w.line + w.lo || addr > w.line + w.hi || !w.burst.wstrb[w.beat][addr-w.line])
+      return 0;
+    value = w.burst.wdata[w.beat][8*(addr-w.line)+:8];
+    return 1;
+  endfunction
+
   function void read_beat(axi_burst b, int beat, longint now);
     int lo;
     int hi;
@@ -562,7 +581,7 @@ class hbmc_ref_model;
     longint place_next;
     int lo_byte;
     int next_byte;
-    bit sure[$];
+    write_beat_t touching[$];
     longint unsigned line;
     bit [1:0] resp;
     bit user;
@@ -633,8 +652,21 @@ class hbmc_ref_model;
     place_next = beat_key(now + 1, 0);
     lo_byte = -1;
     next_byte = -1;
-    sure.delete();
-    foreach (b.overlapping[w]) sure.push_back(write_sure(b.overlapping[w]));
+
+    // Write beats over this beat's bytes
+    foreach (b.overlapping[w]) begin
+      write_beat_t t;
+      t.burst = b.overlapping[w];
+      t.order = write_order(t.burst);
+      t.sure  = write_sure(t.burst);
+      for (int i = 0; i <= int'(t.burst.len); i++) begin
+        t.beat = i;
+        t.key  = beat_key(t.order, i);
+        t.burst.beat_lanes(i, t.lo, t.hi);
+        t.line = longint'(t.burst.beat_line_addr(i));
+        if (t.line + t.hi >= line + lo && t.line + t.lo <= line + hi) touching.push_back(t);
+      end
+    end
     for (int k = lo; k <= hi; k++) begin
       byte unsigned got;
       bit ok;
@@ -645,19 +677,15 @@ class hbmc_ref_model;
       got = b.rdata[beat][8*k+:8];
       index = beat * LINE_BYTES + k;
       ok = !b.snapshot_known[index] || b.snapshot[index] == got;
-      byte_lo = snapshot_key[b][index];
+      byte_lo = b.snapshot_key[index];
       byte_hi = byte_lo;
-      foreach (b.overlapping[w]) begin
-        axi_burst o;
+      foreach (touching[t]) begin
         byte unsigned value;
-        o = b.overlapping[w];
-        if (write_order(o) <= snapshot_order[b][index]) continue;
-        for (int i = 0; i <= int'(o.len); i++) begin
-          if (!beat_byte(o, i, line + k, value) || value != got) continue;
-          if (!ok || beat_key(write_order(o), i) < byte_lo) byte_lo = beat_key(write_order(o), i);
-          if (!ok || beat_key(write_order(o), i) > byte_hi) byte_hi = beat_key(write_order(o), i);
-          ok = 1;
-        end
+        if (touching[t].order <= b.snapshot_order[index]) continue;
+        if (!write_beat_byte(touching[t], line + k, value) || value != got) continue;
+        if (!ok || touching[t].key < byte_lo) byte_lo = touching[t].key;
+        if (!ok || touching[t].key > byte_hi) byte_hi = touching[t].key;
+        ok = 1;
       end
       checked_bytes++;
       if (!ok) begin
@@ -672,15 +700,12 @@ class hbmc_ref_model;
         return;
       end
       byte_next = place_next;
-      foreach (b.overlapping[w]) begin
-        axi_burst o;
+      foreach (touching[t]) begin
         byte unsigned value;
-        o = b.overlapping[w];
-        if (!sure[w] || write_order(o) <= snapshot_order[b][index]) continue;
-        for (int i = 0; i <= int'(o.len); i++)
-          if (beat_byte(o, i, line + k, value) && beat_key(write_order(o), i) > byte_hi &&
-              beat_key(write_order(o), i) < byte_next)
-            byte_next = beat_key(write_order(o), i);
+        if (!touching[t].sure || touching[t].order <= b.snapshot_order[index]) continue;
+        if (write_beat_byte(touching[t], line + k, value) && touching[t].key > byte_hi &&
+            touching[t].key < byte_next)
+          byte_next = touching[t].key;
       end
       if (byte_lo > place_lo) begin
         place_lo = byte_lo;
@@ -796,8 +821,8 @@ class hbmc_ref_model;
     b.snapshot.delete();
     b.snapshot_known.delete();
     b.half_state.delete();
-    if (snapshot_order.exists(b)) snapshot_order.delete(b);
-    if (snapshot_key.exists(b)) snapshot_key.delete(b);
+    b.snapshot_order.delete();
+    b.snapshot_key.delete();
   endfunction
 
   // A reset drops whatever was in flight, so those writes may or may not
@@ -809,8 +834,8 @@ class hbmc_ref_model;
     stale_writes[port].push_back(pending_writes[port][k]);
     pending_writes[port].delete();
     for (int k = 0; k < open_reads[port].size(); k++) begin
-      if (snapshot_order.exists(open_reads[port][k])) snapshot_order.delete(open_reads[port][k]);
-      if (snapshot_key.exists(open_reads[port][k])) snapshot_key.delete(open_reads[port][k]);
+      open_reads[port][k].snapshot_order.delete();
+      open_reads[port][k].snapshot_key.delete();
     end
     open_reads[port].delete();
     forget_views(port);
