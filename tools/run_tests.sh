@@ -35,7 +35,7 @@ run_one() {
   done
   local tag cache
   tag=$(printf '%s_' "$flist" "$top" "${options[@]}" | tr -c 'A-Za-z0-9_=\n' '_')
-  cache=$build/cache/$tag
+  cache=${FAMILY_CACHE:-$build/cache/$tag}
   local start=$SECONDS
   if [ "${RUN_PHASE:-}" = first ]; then
     rm -rf "$cache" && mkdir -p "$cache"
@@ -64,6 +64,28 @@ run_one() {
   fi
 }
 export -f run_one
+
+# The other tests run in families, one per build and +TEST name, one test
+# after another on a folder of the family's own. Poppy's .link holds the
+# code that the last run built, so a run that follows its sibling starts
+# with its own code. top_random_s2_large took 41 s of processor time after
+# top_random_large on one folder, against 73 s from the build's folder.
+# The family's folder starts as hard links to the build's folder, which a
+# run never changes in place, and is removed at the family's end.
+run_family() {
+  local list=$1 line tag words
+  FAMILY_CACHE=$(mktemp -d "$build/cache/family.XXXXXX")
+  export FAMILY_CACHE
+  read -r line <"$list"
+  tag=$(echo "$line" | awk '{ printf "%s_%s_", $2, $3; for (i = 4; i <= NF; i++) if ($i !~ /^(\+|seed=|xfail$)/) printf "%s_", $i }' |
+    tr -c 'A-Za-z0-9_=\n' '_')
+  cp -al "$build/cache/$tag/." "$FAMILY_CACHE/" 2>/dev/null
+  while read -r -a words; do
+    run_one "${words[@]}" </dev/null
+  done <"$list"
+  rm -rf "$FAMILY_CACHE"
+}
+export -f run_family
 SIM_THREADS=${SIM_THREADS:-1}
 export build root build_root SIM_THREADS
 
@@ -81,7 +103,16 @@ start=$SECONDS
 RUN_PHASE=first xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/first.txt" |
   tee "$build/results.txt"
 echo "tests: $(wc -l <"$build/first.txt") builds compiled and first tests run in $((SECONDS - start)) s"
-xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/rest.txt" | tee -a "$build/results.txt"
+rm -rf "$build/families" && mkdir -p "$build/families"
+awk '{ key = $2 " " $3; name = $1; for (i = 4; i <= NF; i++) {
+         if ($i !~ /^(\+|seed=|xfail$)/) key = key " " $i
+         if ($i ~ /^\+TEST=/) name = $i }
+       key = key " " name
+       if (!(key in family)) { family[key] = ++count; size[count] = 0 }
+       file = dir "/" family[key] ".txt"; size[family[key]]++; print >> file; close(file) }
+     END { for (n = 1; n <= count; n++) print size[n], n }' dir="$build/families" "$build/rest.txt" |
+  sort -k1,1nr -k2,2n | awk -v dir="$build/families" '{ print dir "/" $2 ".txt" }' >"$build/families.txt"
+xargs -r -P "$jobs" -L 1 bash -c 'run_family "$1"' _ <"$build/families.txt" | tee -a "$build/results.txt"
 echo "tests: $(wc -l <"$build/selected.txt") tests in $((SECONDS - start)) s"
 rm -rf "$build/cache"
 
