@@ -980,8 +980,10 @@ end, the processor time of the whole run. A step fails on any failed,
 crashed, timed-out or unparsed check, and the run fails when a step fails.
 
 The test runner compiles each file list, top and parameter set once, with
-its first test, and the other tests of that build start from the same
-compiled cache. A run still compiles the code that the first test did not
+its first test. The other tests of that build run in families, one family
+per build and test name, one test after another on a copy of the build's
+cache of the family's own, so that each run starts from the code its sibling
+built. A run still compiles the code that the tests before it did not
 reach, on one build thread beside the simulation, so a test pays for its own
 run and for part of a compile.
 
