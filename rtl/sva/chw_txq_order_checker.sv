@@ -187,16 +187,46 @@ module chw_txq_order_checker
   assert property (@(posedge clk) disable iff (!rst_n) write_splits_read == '0)
   else $error("write granted between the bursts of a read of its line");
 
-  // The queue's own order bits name a queued read of the same line
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_prior
-    a_read_prior_queued :
-    assert property (@(posedge clk) disable iff (!rst_n) read_valid[i] && read_prior_valid[i] |->
-        read_valid[read_prior_index[i]] && read_line[read_prior_index[i]] == read_line[i]);
+  // The queue's own order bits name a queued read of the same line. Every
+  // entry is checked by one property, which names each entry that fails.
+  logic [QUEUE_DEPTH-1:0] read_prior_lost;
+  logic [QUEUE_DEPTH-1:0] write_prior_lost;
 
-    a_write_prior_queued :
-    assert property (@(posedge clk) disable iff (!rst_n) write_valid[i] && write_prior_valid[i] |->
-        read_valid[write_prior_index[i][INDEX_BITS-1:0]] &&
-        read_line[write_prior_index[i][INDEX_BITS-1:0]] == write_line[i]);
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      read_prior_lost[i] = read_valid[i] && read_prior_valid[i] &&
+          !(read_valid[read_prior_index[i]] && read_line[read_prior_index[i]] == read_line[i]);
+      write_prior_lost[i] = write_valid[i] && write_prior_valid[i] &&
+          !(read_valid[write_prior_index[i][INDEX_BITS-1:0]] &&
+            read_line[write_prior_index[i][INDEX_BITS-1:0]] == write_line[i]);
+    end
+  end
+
+  // The loop index and the copy of the reports are static because an action
+  // block cannot declare them
+  int report_entry;
+  logic [QUEUE_DEPTH-1:0] report_lost;
+
+  a_read_prior_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) read_prior_lost == '0)
+  else begin
+    report_lost = $sampled(read_prior_lost);
+    for (report_entry = 0; report_entry < QUEUE_DEPTH; report_entry++) begin
+      if (report_lost[report_entry] !== 1'b0) begin
+        $error("read entry %0d orders after a lost read", report_entry);
+      end
+    end
+  end
+
+  a_write_prior_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) write_prior_lost == '0)
+  else begin
+    report_lost = $sampled(write_prior_lost);
+    for (report_entry = 0; report_entry < QUEUE_DEPTH; report_entry++) begin
+      if (report_lost[report_entry] !== 1'b0) begin
+        $error("write entry %0d orders after a lost read", report_entry);
+      end
+    end
   end
 
 endmodule
