@@ -50,6 +50,13 @@ module chw_bank_timer_checker
     return (a > b) ? a : b;
   endfunction
 
+  // Same mask as ready_by, as one shift rather than a loop over the halves,
+  // because every bank needs several of them each cycle
+  function automatic ready_mask_t expired_by(half_count_t value);
+    if (value[HALF_COUNT_BITS-1:HALF_INDEX_BITS] != '0) return '0;
+    return ready_mask_t'({HALF_LIMIT{1'b1}} << value[HALF_INDEX_BITS-1:0]);
+  endfunction
+
   half_count_t [NUM_BANKS-1:0] reopen_at;
   half_count_t [NUM_BANKS-1:0] pre_at;
 
@@ -167,36 +174,103 @@ module chw_bank_timer_checker
   else $error("PREab left a bank open");
 
   // Readiness for the queue holds at the grant stage it was computed for,
-  // unless a later grant moved the timer
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_ready
-    logic state_touch;
-    logic pre_touch;
-    assign state_touch = bank_act_hit[b] || bank_reopen_hit[b] || (|bank_close_hit[b]);
-    assign pre_touch   = state_touch || (|bank_col_hit[b]);
+  // unless a later grant moved the timer. The per-bank attempts are kept as
+  // vectors of armed banks, one stage a cycle, so that one property checks
+  // every bank.
+  logic [NUM_BANKS-1:0] state_touch;
+  logic [NUM_BANKS-1:0] pre_touch;
+  logic [NUM_BANKS-1:0] pre_armed_q;
+  logic [NUM_BANKS-1:0] act_armed_q;
+  logic [NUM_BANKS-1:0] act_armed_2q;
+  logic [NUM_BANKS-1:0] rd_armed_q;
+  logic [NUM_BANKS-1:0] rd_armed_2q;
+  logic [NUM_BANKS-1:0] wr_armed_q;
+  logic [NUM_BANKS-1:0] wr_armed_2q;
+  logic [NUM_BANKS-1:0] pre_holds;
+  logic [NUM_BANKS-1:0] act_holds;
+  logic [NUM_BANKS-1:0] rd_holds;
+  logic [NUM_BANKS-1:0] wr_holds;
 
-    a_pre_ready_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ready_q.pre[b] && !pre_touch |=> int'(pre_at[b]) <= HALVES_PER_CYCLE - 1)
-    else $error("PRE reported ready but not legal in the next cycle");
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      state_touch[b] = bank_act_hit[b] || bank_reopen_hit[b] || (|bank_close_hit[b]);
+      pre_touch[b] = state_touch[b] || (|bank_col_hit[b]);
+      pre_holds[b] = int'(pre_at[b]) <= HALVES_PER_CYCLE - 1;
+      act_holds[b] = int'(reopen_at[b]) <= HALVES_PER_CYCLE &&
+          (!auto_pre_q[b] || int'(bank_q[b].ap_close) <= HALVES_PER_CYCLE);
+      rd_holds[b] = int'(bank_q[b].rd) <= HALVES_PER_CYCLE - 2;
+      wr_holds[b] = int'(bank_q[b].wr) <= HALVES_PER_CYCLE - 2;
+    end
+  end
 
-    a_act_ready_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ready_q.act[b] && !state_touch ##1 !state_touch |=>
-        int'(reopen_at[b]) <= HALVES_PER_CYCLE &&
-        (!auto_pre_q[b] || int'(bank_q[b].ap_close) <= HALVES_PER_CYCLE))
-    else $error("ACT reported ready but not legal two cycles later");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_armed_q  <= '0;
+      act_armed_q  <= '0;
+      act_armed_2q <= '0;
+      rd_armed_q   <= '0;
+      rd_armed_2q  <= '0;
+      wr_armed_q   <= '0;
+      wr_armed_2q  <= '0;
+    end else begin
+      pre_armed_q  <= ready_q.pre[NUM_BANKS-1:0] & ~pre_touch;
+      act_armed_q  <= ready_q.act[NUM_BANKS-1:0] & ~state_touch;
+      act_armed_2q <= act_armed_q & ~state_touch;
+      rd_armed_q   <= ready_q.rd[NUM_BANKS-1:0] & ~state_touch;
+      rd_armed_2q  <= rd_armed_q & ~state_touch;
+      wr_armed_q   <= ready_q.wr[NUM_BANKS-1:0] & ~state_touch;
+      wr_armed_2q  <= wr_armed_q & ~state_touch;
+    end
+  end
 
-    a_rd_ready_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ready_q.rd[b] && !state_touch ##1 !state_touch |=>
-        int'(bank_q[b].rd) <= HALVES_PER_CYCLE - 2)
-    else $error("RD reported ready but not legal two cycles later");
+  // A check over every bank reports each bank that failed in the sampled
+  // values. The loop index and the copy are static because an action block
+  // cannot declare them.
+  int report_bank;
+  logic [NUM_BANKS-1:0] report_failed;
 
-    a_wr_ready_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ready_q.wr[b] && !state_touch ##1 !state_touch |=>
-        int'(bank_q[b].wr) <= HALVES_PER_CYCLE - 2)
-    else $error("WR reported ready but not legal two cycles later");
+  a_pre_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (pre_armed_q & ~pre_holds) == '0)
+  else begin
+    report_failed = $sampled(pre_armed_q & ~pre_holds);
+    for (report_bank = 0; report_bank < NUM_BANKS; report_bank++) begin
+      if (report_failed[report_bank] !== 1'b0) begin
+        $error("PRE reported ready but not legal in the next cycle");
+      end
+    end
+  end
+
+  a_act_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_armed_2q & ~act_holds) == '0)
+  else begin
+    report_failed = $sampled(act_armed_2q & ~act_holds);
+    for (report_bank = 0; report_bank < NUM_BANKS; report_bank++) begin
+      if (report_failed[report_bank] !== 1'b0) begin
+        $error("ACT reported ready but not legal two cycles later");
+      end
+    end
+  end
+
+  a_rd_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_armed_2q & ~rd_holds) == '0)
+  else begin
+    report_failed = $sampled(rd_armed_2q & ~rd_holds);
+    for (report_bank = 0; report_bank < NUM_BANKS; report_bank++) begin
+      if (report_failed[report_bank] !== 1'b0) begin
+        $error("RD reported ready but not legal two cycles later");
+      end
+    end
+  end
+
+  a_wr_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_armed_2q & ~wr_holds) == '0)
+  else begin
+    report_failed = $sampled(wr_armed_2q & ~wr_holds);
+    for (report_bank = 0; report_bank < NUM_BANKS; report_bank++) begin
+      if (report_failed[report_bank] !== 1'b0) begin
+        $error("WR reported ready but not legal two cycles later");
+      end
+    end
   end
 
   a_pc_act_ready_holds :
@@ -212,21 +286,38 @@ module chw_bank_timer_checker
   else $error("second ACT reported ready but tFAW not met in the next cycle");
 
   // Registered masks equal a direct compare of the timers they stand for
+  bank_masks_t [NUM_BANKS-1:0] bank_mask_expected;
+
+  half_mask_t  [NUM_BANKS-1:0] pre_start;
+  half_mask_t  [NUM_BANKS-1:0] avail_start;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_mask
     ready_mask_t avail;
-    bank_masks_t expect_mask;
-    assign avail = ready_by(reopen_at[b]) & (auto_pre_q[b] ? ready_by(bank_q[b].ap_close) : '1);
-    assign expect_mask = '{
+    assign avail = expired_by(reopen_at[b]) & (auto_pre_q[b] ? expired_by(bank_q[b].ap_close) : '1);
+    assign pre_start[b] = start_halves(expired_by(pre_at[b]));
+    assign avail_start[b] = start_halves(avail);
+    assign bank_mask_expected[b] = '{
             act: open_q[b] ? '0 : (RISING_HALVES & act_halves(avail)),
-            pre: start_halves(ready_by(pre_at[b])),
-            idle: open_q[b] ? '0 : (RISING_HALVES & start_halves(avail)),
-            rd: open_q[b] ? start_slots(ready_by(bank_q[b].rd)) : '0,
-            wr: open_q[b] ? start_slots(ready_by(bank_q[b].wr)) : '0
+            pre: pre_start[b],
+            idle: open_q[b] ? '0 : (RISING_HALVES & avail_start[b]),
+            rd: open_q[b] ? start_slots(expired_by(bank_q[b].rd)) : '0,
+            wr: open_q[b] ? start_slots(expired_by(bank_q[b].wr)) : '0
         };
+  end
 
-    a_bank_mask :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_mask_q[b] == expect_mask)
-    else $error("bank %0d masks differ from its timers", b);
+  bank_masks_t [NUM_BANKS-1:0] report_mask;
+  bank_masks_t [NUM_BANKS-1:0] report_expected;
+
+  a_bank_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_mask_q == bank_mask_expected)
+  else begin
+    report_mask = $sampled(bank_mask_q);
+    report_expected = $sampled(bank_mask_expected);
+    for (report_bank = 0; report_bank < NUM_BANKS; report_bank++) begin
+      if (report_mask[report_bank] !== report_expected[report_bank]) begin
+        $error("bank %0d masks differ from its timers", report_bank);
+      end
+    end
   end
 
   ready_mask_t rrd_by;
@@ -234,16 +325,16 @@ module chw_bank_timer_checker
   ready_mask_t round_by;
   pc_masks_t   expect_pc_mask;
 
-  assign rrd_by = ready_by(rrd_q);
-  assign rfc_by = ready_by(rfc_q);
-  assign round_by = ready_by(round_q);
+  assign rrd_by = expired_by(rrd_q);
+  assign rfc_by = expired_by(rfc_q);
+  assign round_by = expired_by(round_q);
   assign expect_pc_mask = '{
-          act: act_halves(rrd_by & ready_by(faw_q[FAW_ACTS-1]) & rfc_by),
+          act: act_halves(rrd_by & expired_by(faw_q[FAW_ACTS-1]) & rfc_by),
           pb: start_halves(rrd_by & rfc_by & round_by),
           rfc: rfc_by,
           round: start_halves(round_by),
-          rd: start_slots(ready_by(pc_rd_q)),
-          wr: start_slots(ready_by(pc_wr_q))
+          rd: start_slots(expired_by(pc_rd_q)),
+          wr: start_slots(expired_by(pc_wr_q))
       };
 
   a_pc_mask :
@@ -253,9 +344,9 @@ module chw_bank_timer_checker
   for (genvar g = 0; g < BANK_GROUPS; g++) begin : g_group_mask
     a_group_mask :
     assert property (@(posedge clk) disable iff (!rst_n) group_rd_mask_q[g] == start_slots(
-        ready_by(group_rd_q[g])
+        expired_by(group_rd_q[g])
     ) && group_wr_mask_q[g] == start_slots(
-        ready_by(group_wr_q[g])
+        expired_by(group_wr_q[g])
     ))
     else $error("bank group %0d masks differ from its timers", g);
   end
@@ -263,7 +354,7 @@ module chw_bank_timer_checker
   for (genvar sid = 0; sid < SIDS; sid++) begin : g_sid_mask
     a_sid_mask :
     assert property (@(posedge clk) disable iff (!rst_n) sid_rd_mask_q[sid] == start_slots(
-        ready_by(sid_rd_q[sid])
+        expired_by(sid_rd_q[sid])
     ))
     else $error("SID %0d read mask differs from its timer", sid);
   end
@@ -279,10 +370,8 @@ module chw_bank_timer_checker
     pre_all   = '1;
     avail_all = '1;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      pre_all &= start_halves(ready_by(pre_at[b]));
-      avail_all &= start_halves(
-          ready_by(reopen_at[b]) & (auto_pre_q[b] ? ready_by(bank_q[b].ap_close) : '1)
-      );
+      pre_all &= pre_start[b];
+      avail_all &= avail_start[b];
     end
   end
 
