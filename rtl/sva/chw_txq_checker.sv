@@ -218,22 +218,23 @@ module chw_txq_checker
   // best entry.
   logic pick_blocked;
 
+  // Only the highest held and the highest granted entry decide, so each is
+  // found from the top rather than by a scan of every pair
   function automatic logic kept_or_outranked(
       input logic [QUEUE_DEPTH-1:0] held, input logic [QUEUE_DEPTH-1:0] grant,
       input logic [QUEUE_DEPTH-1:0][2:0] rank,
       input logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older);
-    logic ok;
-    ok = 1'b0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (held[i]) begin
-        for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          if (grant[j]) begin
-            ok = (j == i) || (rank[j] > rank[i]) || (rank[j] == rank[i] && older[j][i]);
-          end
-        end
-      end
+    int i;
+    int j;
+    if (held == '0 || grant == '0) return 1'b0;
+    for (i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+      if (held[i]) break;
     end
-    return ok;
+    for (j = QUEUE_DEPTH - 1; j >= 0; j--) begin
+      if (grant[j]) break;
+    end
+    if (i < 0 || j < 0) return 1'b0;
+    return (j == i) || (rank[j] > rank[i]) || (rank[j] == rank[i] && older[j][i]);
   endfunction
 
   assign pick_blocked = (&slot_valid) || quiesce;
