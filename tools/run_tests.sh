@@ -66,12 +66,12 @@ run_one() {
 export -f run_one
 
 # The other tests run in families, one per build and +TEST name, one test
-# after another on a folder of the family's own. Poppy's .link holds the
-# code that the last run built, so a run that follows its sibling starts
-# with its own code. top_random_s2_large took 41 s of processor time after
-# top_random_large on one folder, against 73 s from the build's folder.
-# The family's folder starts as hard links to the build's folder, which a
-# run never changes in place, and is removed at the family's end.
+# after another on a folder of the family's own, so that each test after
+# the first starts with the .link code its sibling built. On 22 top-level
+# tests this took 417 s of processor time against 636 s from the build's
+# folder, with the same logs. The family's folder starts as hard links to
+# the build's folder, which a run never changes in place, and is removed at
+# the family's end.
 run_family() {
   local list=$1 line tag words
   FAMILY_CACHE=$(mktemp -d "$build/cache/family.XXXXXX")
