@@ -120,6 +120,7 @@ module chw_txq_tb #(
   int col_grant_percent;
   int col_grant_period;
   bit col_grant_serial;
+  bit col_grant_alternate;  // two bursts in even cycles, one in odd ones
   int last_col_grant_cycle;
   int row_grant_percent;
   int banks_used;
@@ -531,6 +532,7 @@ module chw_txq_tb #(
         legal = 1'b0;
       end
       if (col_grant_serial && (grant != '0 || last_col_grant_cycle == cycle - 1)) legal = 1'b0;
+      if (col_grant_alternate && cycle % 2 == 1 && grant != '0) legal = 1'b0;
       if (legal && cycle >= bank_act_cycle[line.bank] + MODEL_RCD && col_phase(k) && $urandom_range(
               99
           ) < col_grant_percent) begin
@@ -1477,6 +1479,67 @@ module chw_txq_tb #(
     end
   endtask
 
+  // Row hits of the four bank groups of SID 0 keep both candidate registers
+  // busy. A read of SID 1, which can follow neither register 2 CK later, is
+  // inserted among them and must still be served. By default each register
+  // is granted one burst every second cycle, the two on alternate cycles.
+  // +period=N spaces them N cycles apart, +alternate grants two bursts in
+  // even cycles and one in odd ones (the first register first), as a PC's
+  // column slots come, and +serial one burst every second cycle.
+  task automatic scenario_window_partner();
+    int other_bank = 16;
+    int period = 2;
+    void'($value$plusargs("period=%d", period));
+    col_grant_alternate = $test$plusargs("alternate");
+    col_grant_serial = $test$plusargs("serial");
+    col_grant_percent = 100;
+    row_grant_percent = 100;
+    cfg_sched.age_cap = 8'd16;
+    for (int group = 0; group < 4; group++) open_row(4 * group, 2);
+    open_row(other_bank, 2);
+    fixed_line_valid = 1'b1;
+    read_percent = 100;
+    write_percent = 0;
+    total_requests = 1 << 30;
+    for (int round = 0; round < 4; round++) begin
+      int index;
+      int start;
+      int picked;
+      col_grant_period = period;
+      traffic_on = 1'b1;
+      repeat (200 + 7 * round) begin
+        fixed_read_line = make_line(4 * $urandom_range(3), 2, $urandom_range(15));
+        run_cycles(1);
+      end
+      index = reads.size();
+      traffic_on = 1'b0;
+      step_with_read(make_line(other_bank, 2, round));
+      traffic_on = 1'b1;
+      start = cycle;
+      picked = -1;
+      while (!reads[index].done && cycle - start < 4000) begin
+        fixed_read_line = make_line(4 * $urandom_range(3), 2, $urandom_range(15));
+        run_cycles(1);
+        if (picked < 0 && dut.u_window.pick_fire &&
+            dut.u_window.pick_req.line.bank == bank_t'(other_bank))
+          picked = cycle;
+      end
+      if (!reads[index].done) begin
+        fail($sformatf("read of SID 1 held off for 4000 cycles by row hits of SID 0 (round %0d)",
+                       round));
+      end else begin
+        $display("round %0d: read of SID 1 done %0d cycles after insert, %0d after its pick", round,
+                 cycle - start, cycle - picked);
+      end
+      traffic_on = 1'b0;
+      col_grant_period = 0;
+      wait_drained();
+    end
+    fixed_line_valid = 1'b0;
+    col_grant_alternate = 1'b0;
+    col_grant_serial = 1'b0;
+  endtask
+
   // Reset in mid-traffic, then an insert in the first cycle the queue accepts
   // one. What was in flight is dropped, so the checks cover only the traffic
   // after the reset, which goes to other rows.
@@ -1533,6 +1596,7 @@ module chw_txq_tb #(
     col_grant_percent = 60;
     col_grant_period = 0;
     col_grant_serial = 1'b0;
+    col_grant_alternate = 1'b0;
     last_col_grant_cycle = -10;
     row_grant_percent = 50;
     banks_used = 6;
@@ -1635,6 +1699,7 @@ module chw_txq_tb #(
       "pre_beside_auto_pre": scenario_pre_beside_auto_pre();
       "offer_cadence": scenario_offer_cadence();
       "window_order": scenario_window_order();
+      "window_partner": scenario_window_partner();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
