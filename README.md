@@ -443,3 +443,20 @@ a test, a probe, or a review of the design or of its tests.
   parameter of three refresh modules with the same default, and the refresh
   proofs set it to 0, so they prove the REFpb and REFab choice at a limit
   below the specification's F.
+- The issue window can pass over its oldest waiting line for longer than the
+  specification's drain of WINDOW_DEPTH lines after a pick. Beside a busy
+  candidate register the other register loads only a line that can follow
+  it 2 CK later, so while such partners keep coming and the two registers
+  stay out of step, a line of another SID waits. With column grants every
+  sixth cycle, the registers three cycles apart, `txq_window_partner_slow_q64`
+  (xfail) sees a read wait 503 to over 4,000 cycles after its pick; grants
+  every second cycle, or in the pattern of a PC's column slots, give 4 to 78
+  cycles. Whether the command packer can grant in the slow pattern was not
+  shown, and no top-level test hangs. An assertion that allows at most
+  WINDOW_DEPTH - 1 other lines past the oldest waiting slot also failed in
+  `txq_rmw_q64`, `txq_reset_q64`, `sched_storm_close1_small` and
+  `sched_storm_age4_small`, so the passes occur in ordinary traffic, and the
+  assertion is not in the checker. A mend that holds a freeing register empty
+  after three passes served the slow case within 47 cycles but cost 1.1
+  points of the activate bound on one port of each large-build random-read
+  seed, and was not taken.
