@@ -455,7 +455,8 @@ a test, a probe, or a review of the design or of its tests.
   shown, and no top-level test hangs. An assertion that allows at most
   WINDOW_DEPTH - 1 other lines past the oldest waiting slot also failed in
   `txq_rmw_q64`, `txq_reset_q64`, `sched_storm_close1_small` and
-  `sched_storm_age4_small`, so the passes occur in ordinary traffic, and the
+  `sched_storm_age4_small`, so the passes occur in ordinary traffic and the
+  drain term of the specification's bound W does not hold in general. That
   assertion is not in the checker. A mend that holds a freeing register empty
   after three passes served the slow case within 47 cycles but cost 1.1
   points of the activate bound on one port of each large-build random-read
