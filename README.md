@@ -77,18 +77,18 @@ and the reference model every response in all of them. A test name ending in
 | Auto-precharge starting RTP after RD, or WL+2+WR after WR | `chw_bank_timer` | `top_grant_ap_reopen_*` |
 | Programmable timing sets | `chw_csr`, `chw_cmd_timer_table` | `sched_slow_set1_*` to `sched_slow_set4_*` |
 | REFab and REFpb per SID, switchable mid-round, at most 8 postponed and 9 in a rolling tREFI, every bank once per REFpb round, a round reset by REFab, live tREFI changes, REFpb rounds only above the round limit of the live timing set and REFab refresh below it, requests served at every tREFI from the least one up in both modes | `chw_refresh` (`chw_refresh_pc`, `chw_refresh_mode`, `chw_refresh_ledger`) | `top_refresh_modes_*`, `top_refresh_debt_*`, `sched_refresh_*`, `top_refi_change_*`, `top_refi_least_*`, `top_refpb_least_*`, `top_probe_*` |
-| RAA counter per bank, ACT held at RAAMMT, RFM only where Table 37 says the device recognizes it, all four ARFM levels | `chw_refresh_raa`, `chw_refresh_pc` | `top_raa_rfm_*`, `top_grant_raammt_*`, `top_arfm_change_*` |
+| RAA counter per bank, ACT held at RAAMMT, RFM only where Table 37 says the device recognizes it, all four ARFM levels | `chw_refresh_raa`, `chw_refresh_pc` | `top_raa_rfm_*`, `top_grant_raammt_*`, `top_arfm_change_large` |
 | RAA relief by REFab on a device that ignores RFM, closing no row before its first column command | `chw_refresh_pc`, `chw_txq` | `top_relief_norfm_*`, `top_grant_raammt_norfm_rows_*`, `top_relief_batch_*` |
 | Initialization after the programmed power-up wait | `chw_recfg_lane` | `top_init_*`, `top_pwr_up_wait_*` |
 | Live timing and MR updates: quiesce, tRDMRS, tMRD and tMOD, one-cycle commit of the shadow set copied at the request, RL and WL switched at the commit and checked against the data paths' range, APAR kept valid through tMOD of a parity-enable MRS | `chw_recfg_lane`, `chw_csr` | `top_mrs_saturated_*`, `top_grant_commit_*`, `top_points_mrs_small`, `top_pwr_down_parity_*` |
-| ARFM level change once RAA is zero everywhere, the same level on every channel, and a request during a change kept for the next | `chw_recfg_arfm` | `top_arfm_change_*`, `top_arfm_retarget_*` |
+| ARFM level change once RAA is zero everywhere, the same level on every channel, and a request during a change kept for the next | `chw_recfg_arfm` | `top_arfm_change_large`, `top_arfm_retarget_*` |
 | Host ECC RS(34,32) over the 32 DQ and 2 ECC pins, correcting any single failed pin and returning uncorrectable data poisoned per 32 B burst, switched on or off per channel by an update | `chw_wdp`, `chw_rdp` (`chw_rs_encode`, `chw_rs_decode`), `chw_axi_rd` | `top_ecc_pins_*`, `top_ecc_off_*`, `top_poison_partial_*`, `top_burst_poison_*`, `top_ecc_update_*`, `top_ecc_count_*` |
 | Write DBIac with its own state, and read DBI decode that follows the device's state resets (MRS, write-to-read turnaround, SRX, RESET_n) | `chw_wdp`, `chw_rdp` | `top_turnaround_*`, `top_dbi_srx_*`, `top_points_dbi_reset_small`, `top_dbi_train_*` |
 | DPAR generated on writes and checked on reads, DERR logged | `chw_wdp`, `chw_rdp`, `chw_csr` | `top_dpar_dbi_*`, `top_points_dpar_write_small` |
 | APB4 registers with one wait state, shadow timing set, MR shadows, error counters and logs, sticky status with enables and one interrupt, C header `sw/chw_hbmc_regs.h` | `chw_csr` | `top_apb_*`, `top_dpar_dbi_*`, `top_review_apb_release_*` |
 | WDQS-to-CK alignment per PC from start codes on either side of the edge, only REF, RFM, NOPs and MRS in the mode, an even WDQS pulse count | `chw_train` (`chw_train_wdqs`) | `top_train_wdqs_*`, `top_train_wdqs_start_*`, `top_train_wdqs_fail_*` |
-| Deskew of groups T0 to T5 on a reserved row, with read and write DBI on or off, on request, at initialization and periodically in bounded windows under traffic, each window and gap keeping the setting it started with | `chw_train` (`chw_train_sweep`, `chw_train_window`, `chw_train_compare`) | `top_train_deskew_groups_*`, `top_train_deskew_example_*`, `top_train_deskew_periodic_*`, `top_train_at_init_*`, `checker_window_*` |
-| Power-down and self-refresh, with parity-valid NOPs through tXP and tXS, and no training started during an entry | `chw_pwr`, `chw_train` | `top_pwr_down_*`, `top_pwr_sr_idle_parity_*`, `top_pwr_self_refresh_*`, `checker_power_*` |
+| Deskew of groups T0 to T5 on a reserved row, with read and write DBI on or off, on request, at initialization and periodically in bounded windows under traffic, each window and gap keeping the setting it started with | `chw_train` (`chw_train_sweep`, `chw_train_window`, `chw_train_compare`) | `top_train_deskew_groups_*`, `top_train_deskew_example_*`, `top_train_deskew_periodic_*`, `top_train_at_init_*`, `checker_window_length_small`, `checker_window_gap_small` |
+| Power-down and self-refresh, with parity-valid NOPs through tXP and tXS, and no training started during an entry | `chw_pwr`, `chw_train` | `top_pwr_down_*`, `top_pwr_sr_idle_parity_*`, `top_pwr_self_refresh_*`, `checker_power_pd_small`, `checker_power_sr_small` |
 | Refresh debt carried across self-refresh, RAA cleared after a stay of tRAASRF, refresh owed in power-down paid in one wake | `chw_refresh_pc`, `chw_pwr` | `top_pwr_self_refresh_*`, `top_pwr_raasrf_edge_*`, `top_refresh_wake_*` |
 | No port accepts a transfer in reset, and every port accepts from the first cycle the interface allows after it | every unit, `chw_reset_sync` | `top_reset_*`, `top_reset_edges_*`, `top_reset_first_edge_*` |
 | Address map by register-selected bits with an XOR bank hash | `chw_addr_map`, `chw_csr_map_check` | `top_map_hash_*`, `top_map_check_back_to_back_*` |
@@ -234,9 +234,9 @@ a test, a probe, or a review of the design or of its tests.
   AGE_CAP + 2Q x ceil(2 x tREFI / 3) (128,064 cycles), because W_REFI is not
   defined where 3R reaches tREFI. The test was not brought to the new rule.
   Its worst wait on the final RTL is 190 cycles.
-  W_REFI also leaves out a SID that owes more than one round above the
-  urgency level when a wait begins, which a training window or an update
-  that delays refresh can cause; the queue checker still counts such waits.
+  W_REFI also leaves out a SID that owes more than the urgency level when a
+  wait begins, which a training window or an update that delays refresh can
+  cause, and the queue checker still counts such waits.
 - The channel models start their tREFI count at the first STATUS read that
   shows INIT_DONE after a reset, because the testbench cannot see the cycle in
   which refresh is enabled (the interface gives it from the grant of the last
@@ -418,9 +418,9 @@ a test, a probe, or a review of the design or of its tests.
   queue. In a mixed run of reads and writes on three rows of three banks per
   port in the small build a read waited 909 cycles from AR to its last beat,
   one more than the specification's read line bound, which assumes an empty
-  write queue. No test
-  checks this case, and the specification states no bound on a write line's
-  wait or on a wait while both queues hold requests.
+  write queue. No test checks this case. The specification's bounds on a
+  queued request count both queues, but leave out a read while new writes
+  keep the write queue at or above WR_HIGH.
 - The write-queue case of the oldest aged request passed over
   (`top_probe_one_s601_small`) is seen only by the queue checker's
   `a_write_starve_bound`, because writes are answered when queued and the
@@ -435,3 +435,32 @@ a test, a probe, or a review of the design or of its tests.
 - `sched_storm_age4_large` takes 2,118 cycles on the final RTL against 1,907
   before the column offer was kept while the window is full, and the cause
   was not traced. `sched_mix_s2_large` takes 9% fewer cycles.
+- Of the tests added with the REFpb and pick mends, `top_refpb_least_standard_*`,
+  the five kept `top_probe_s*` seeds and `txq_offer_cadence_q32` also pass on
+  the RTL before the mends, so at the top level only the seven
+  `top_refpb_least_*` runs of the two longer timing sets show the REFpb
+  stall, and the probe seeds no longer draw the configurations they were kept
+  for (see `doc/verification.rst`, Runs before and after the refresh and pick
+  mends).
+- The margin of the round limit F (`SPLIT_MARGIN_CK`, 64 x S + 31) is a
+  parameter of three refresh modules with the same default, and the refresh
+  proofs set it to 0, so they prove the REFpb and REFab choice at a limit
+  below the specification's F.
+- The issue window can pass over its oldest waiting line for longer than the
+  specification's drain of WINDOW_DEPTH lines after a pick. Beside a busy
+  candidate register the other register loads only a line that can follow
+  it 2 CK later, so while such partners keep coming and the two registers
+  stay out of step, a line of another SID waits. With column grants every
+  sixth cycle, the registers three cycles apart, `txq_window_partner_slow_q64`
+  (xfail) sees a read wait 503 to over 4,000 cycles after its pick; grants
+  every second cycle, or in the pattern of a PC's column slots, give 4 to 78
+  cycles. Whether the command packer can grant in the slow pattern was not
+  shown, and no top-level test hangs. An assertion that allows at most
+  WINDOW_DEPTH - 1 other lines past the oldest waiting slot also failed in
+  `txq_rmw_q64`, `txq_reset_q64`, `sched_storm_close1_small` and
+  `sched_storm_age4_small`, so the passes occur in ordinary traffic and the
+  drain term of the specification's bound W does not hold in general. That
+  assertion is not in the checker. A mend that holds a freeing register empty
+  after three passes served the slow case within 47 cycles but cost 1.1
+  points of the activate bound on one port of each large-build random-read
+  seed, and was not taken.
