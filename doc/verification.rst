@@ -1584,11 +1584,12 @@ Runs of this release
 
 Synthesis reads the platform's wire resistance and capacitance, the values
 that the router times with (see ``tools/README.rst``). The unit lines below
-were run with ``make synth-units`` on revision f54975f, the final RTL. The
-two builds were run on revision 1113c68, which has the same RTL and
-constraints: the small build by ``make gatelevel``, and the large build by
-``make synth SHIPPED_BUILDS=4,2,64`` on four threads, in 290 s of wall time
-at a peak of 11.1 GB.
+were run with ``make synth-units`` on revision f54975f, whose synthesized
+RTL (all of ``rtl/`` but the checkers in ``rtl/sva``) is that of the final
+revision b8d0c32. The two builds were run on revision 1113c68, which has the
+same RTL and constraints: the small build by ``make gatelevel``, and the
+large build by ``make synth SHIPPED_BUILDS=4,2,64`` on four threads, in
+290 s of wall time at a peak of 11.1 GB.
 
 Every unit meets 2083 ps alone but ``chw_slot_pack``, which misses by 27 ps
 at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
@@ -1600,7 +1601,13 @@ candidate into the write queue's ACT offer (``u_page.row_cand_q`` to
 ``u_wrq.u_offer.act_offer_row_q``, -134.5 ps to -124.4 ps in four PCs).
 The read data into the RS decoder's syndrome (``phy_rd`` to
 ``u_rs_decode.syndrome_q``, -94.6 ps) and the AXI read address into the
-read port's insert flag (-93.2 ps) follow.
+read port's insert flag (-93.2 ps) follow. The same target on an exported
+copy of revision 5873388, whose RTL is that of 268a1f0 and differs only in
+the refresh unit, gave 3,901,397 cells and missed by 74 ps on the same kind
+of queue path (-73.9 ps, in 4 minutes 8 s at a peak of 11.1 GB). The
+refresh unit is on none of these paths. The worst path's logic took
+1,862 ps on 1113c68 against 1,777 ps on 5873388, and why synthesis built it
+slower was not traced.
 
 In the estimate a register that drives readers spread over a large die
 starts late by the wire between them (``starts at`` in
@@ -2900,14 +2907,16 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On revision 1113c68, whose RTL is the final f54975f, ``make gatelevel`` ran
-once with its own synthesis, which reads the platform's wire figures. It
-gave 486,988 cells (86,586 of them registers) and met the clock by 32 ps by
-its estimate of the layout. ``random`` passed with 12,309 cycles, 439,397
-bytes compared, the ECC pins of 5,382 write bursts checked against the code
-and no channel model violation, and ``tb_xstart`` passed. The whole target
-took 1 minute 20 s. On revision 5873388, whose RTL is that of 268a1f0, the
-same run gave 486,752 cells, 36 ps and the same test figures.
+On revision 12e2b3e, whose RTL is that of the final revision b8d0c32,
+``make gatelevel`` ran once with its own synthesis, which reads the
+platform's wire figures. It gave 486,988 cells (86,586 of them registers)
+and met the clock by 32 ps by its estimate of the layout. ``random`` passed
+with 12,309 cycles, 439,397 bytes compared, the ECC pins of 5,382 write
+bursts checked against the code and no channel model violation, and
+``tb_xstart`` passed. The whole target took 1 minute 27 s. On 1113c68, with
+the same synthesized RTL, the run gave the same figures. On 5873388, whose
+RTL is that of 268a1f0, it gave 486,752 cells, 36 ps and the same test
+figures.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
@@ -2919,10 +2928,11 @@ Results
 
 Every unit was synthesized for these runs with the platform's wire figures
 (see Synthesis). Both ``chw_refresh`` runs and ``chw_slot_pack`` at the
-small build's parameters ran on the final revision f54975f, and every other
-run on 5873388. The two revisions differ only in ``rtl/refresh``, its
-checker, its unit test and the documents, so every unit's files are those
-of f54975f, and the constraints and layout settings are the same in both.
+small build's parameters ran on f54975f, and every other run on 5873388. The
+two revisions differ only in ``rtl/refresh``, its checker, its unit test and
+the documents, and the constraints and layout settings are the same in both.
+So every unit's files are those of f54975f, whose synthesized RTL is that of
+the final revision b8d0c32.
 Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
