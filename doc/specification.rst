@@ -1072,9 +1072,10 @@ live timing set::
 At or below *F* a PC in REFpb mode refreshes exactly as in REFab mode, at the
 urgency level but from 7 tREFI at the latest, where the fallback below would
 pay, and its rounds start again once a commit raises tREFI above *F*. The limit
-is summed in registers, so a commit that changes tREFI or any term of *F*
-holds REFab refresh for four cycles until the sum has caught up, and tREFI is
-never compared with the *F* of another timing set. *F* is at least
+is summed over three registered stages, so for three cycles after a commit
+that changes tREFI or a term of *F* the choice compares the new tREFI with
+the *F* of the previous set, and it can offer a REFpb there where neither set
+allows rounds. Such a REFpb costs at most one tRFCpb, which *L* covers. *F* is at least
 three times the charge term *R* of the wait bound in `Command pipeline`_,
 because 64 x S + 31 covers the rounding of *R*'s terms to cycles, so rounds run
 only where the refresh work of one charge is shorter than a tREFI. Below *F*

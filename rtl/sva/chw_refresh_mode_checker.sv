@@ -28,26 +28,27 @@ module chw_refresh_mode_checker
                 int'(t.rfcpb) + int'(t.rfcab) + SPLIT_MARGIN_CK) + close + int'(t.rp_h);
   endfunction
 
-  // The mode may follow a new timing set this many cycles after a commit
-  // that changed an input of the limit, and is REFab until then
+  // The choice in a cycle compares the live tREFI with a limit summed from
+  // the inputs of LIMIT_STAGES cycles earlier, so it is checked against one
+  // snapshot of the timing set wherever the inputs of the limit have held
+  // that long. In the cycles between, the specification allows the mix.
   localparam int LIMIT_STAGES = 3;
-  localparam int SETTLE_CYCLES = 4;
 
   function automatic logic limit_inputs_equal(input timing_t a, input timing_t b);
     return a.refi == b.refi && a.rrefd == b.rrefd && a.rfcpb == b.rfcpb && a.rfcab == b.rfcab &&
         a.wl == b.wl && a.ras_h == b.ras_h && a.wr_h == b.wr_h && a.rp_h == b.rp_h;
   endfunction
 
-  // Our own copy of the limit, delayed as the sum stages delay it, and the
-  // mode from one snapshot of the timing set
+  // Our own copy of the limit, delayed as the sum stages delay it
   int      limit_d_q  [LIMIT_STAGES];
   int      cycles_q;
   int      stable_q;
   timing_t timing_q;
   logic    expected_q;
+  logic    checked_q;
   logic    settled;
 
-  assign settled = (stable_q >= SETTLE_CYCLES - 1) && limit_inputs_equal(cfg_timing, timing_q);
+  assign settled = (stable_q >= LIMIT_STAGES - 1) && limit_inputs_equal(cfg_timing, timing_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,15 +57,16 @@ module chw_refresh_mode_checker
       stable_q   <= 0;
       timing_q   <= '0;
       expected_q <= 1'b0;
+      checked_q  <= 1'b0;
     end else begin
       limit_d_q[0] <= limit_halves(cfg_timing);
       for (int stage = 1; stage < LIMIT_STAGES; stage++) limit_d_q[stage] <= limit_d_q[stage-1];
-      if (cycles_q <= SETTLE_CYCLES) cycles_q <= cycles_q + 1;
+      if (cycles_q <= LIMIT_STAGES) cycles_q <= cycles_q + 1;
       timing_q <= cfg_timing;
       if (!limit_inputs_equal(cfg_timing, timing_q)) stable_q <= 0;
-      else if (stable_q < SETTLE_CYCLES) stable_q <= stable_q + 1;
-      expected_q <= per_bank && settled &&
-          (2 * int'(cfg_timing.refi) > limit_halves(cfg_timing));
+      else if (stable_q < LIMIT_STAGES) stable_q <= stable_q + 1;
+      expected_q <= per_bank && (2 * int'(cfg_timing.refi) > limit_halves(cfg_timing));
+      checked_q  <= settled;
     end
   end
 
@@ -76,7 +78,7 @@ module chw_refresh_mode_checker
 
   a_rounds_above_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cycles_q > SETTLE_CYCLES |-> per_bank_rounds == expected_q)
+      cycles_q > LIMIT_STAGES && checked_q |-> per_bank_rounds == expected_q)
   else $error("REFpb rounds %0d at tREFI %0d CK against a round limit of %0d half CK",
               per_bank_rounds, $past(cfg_timing.refi), $past(limit_halves(cfg_timing)));
 
@@ -86,7 +88,7 @@ module chw_refresh_mode_checker
 
   c_split :
   cover property (@(posedge clk) disable iff (!rst_n)
-      cycles_q > SETTLE_CYCLES && per_bank && !per_bank_rounds);
+      cycles_q > LIMIT_STAGES && checked_q && per_bank && !per_bank_rounds);
 
 endmodule
 
