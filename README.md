@@ -461,3 +461,13 @@ a test, a probe, or a review of the design or of its tests.
   after three passes served the slow case within 47 cycles but cost 1.1
   points of the activate bound on one port of each large-build random-read
   seed, and was not taken.
+- `refresh_round_limit_commit*` fail (marked xfail). For three cycles after a
+  commit that changes tREFI or a term of the round limit F, the REFpb/REFab
+  choice compares the new tREFI with the F still summed from the previous
+  set, so a REFpb can be offered where neither set allows rounds (13 offers
+  in 12 commits in the large build's unit test, 20 in the small one). The
+  specification states this window, and one such REFpb costs at most
+  tRFCpb, which the least tREFI covers. A mend that held REFab refresh for
+  four cycles after such a commit passed these tests, but the large build's
+  synthesis estimate then missed 480 MHz by 135 ps instead of 74 ps, on the
+  queue's unchanged page-to-offer path, so it was not taken.
