@@ -1584,30 +1584,27 @@ Runs of this release
 
 Synthesis reads the platform's wire resistance and capacitance, the values
 that the router times with (see ``tools/README.rst``). The unit lines below
-were run with ``make synth-units`` on revision f54975f, whose synthesized
+were run with ``make synth-units`` on revision 963fe0f, whose synthesized
 RTL (all of ``rtl/`` but the checkers in ``rtl/sva``) is that of the final
-revision b8d0c32. The two builds were run on revision 1113c68, which has the
-same RTL and constraints: the small build by ``make gatelevel``, and the
-large build by ``make synth SHIPPED_BUILDS=4,2,64`` on four threads, in
-290 s of wall time at a peak of 11.1 GB.
+revision a51d5ce and of 268a1f0. The small build was run by
+``make gatelevel`` on 5873388, which has the same synthesized RTL and
+constraints. The large build was run by ``make synth SHIPPED_BUILDS=4,2,64`` on four
+threads on an exported copy of 5873388, in 248 s of wall time at a peak of
+11.1 GB.
 
 Every unit meets 2083 ps alone but ``chw_slot_pack``, which misses by 27 ps
 at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
 ``pack_train_row_grant``, a crossing input to a crossing output under the
 budgets of the table above. Its layouts at both builds' parameters meet
-every check (see Layout). The small build meets by 32 ps. The large build
-misses by 135 ps. Its latest paths run in the queue from the page's row
+every check (see Layout). The small build meets by 36 ps. The large build
+misses by 74 ps. Its latest paths run in the queue from the page's row
 candidate into the write queue's ACT offer (``u_page.row_cand_q`` to
-``u_wrq.u_offer.act_offer_row_q``, -134.5 ps to -124.4 ps in four PCs).
-The read data into the RS decoder's syndrome (``phy_rd`` to
-``u_rs_decode.syndrome_q``, -94.6 ps) and the AXI read address into the
-read port's insert flag (-93.2 ps) follow. The same target on an exported
-copy of revision 5873388, whose RTL is that of 268a1f0 and differs only in
-the refresh unit, gave 3,901,397 cells and missed by 74 ps on the same kind
-of queue path (-73.9 ps, in 4 minutes 8 s at a peak of 11.1 GB). The
-refresh unit is on none of these paths. The worst path's logic took
-1,862 ps on 1113c68 against 1,777 ps on 5873388, and why synthesis built it
-slower was not traced.
+``u_wrq.u_offer.act_offer_row_q``, -73.9 ps to -64.5 ps in four PCs), and
+the AXI read address into the read port's insert flag follows at -42 ps. The
+same target on 1113c68, whose refresh unit held a change that did not ship
+(f54975f), gave 3,896,349 cells and missed by 135 ps. The refresh unit is on
+none of the worst paths, but the logic of the unchanged path from the page's
+row candidate to the ACT offer took 1,862 ps there against 1,777 ps.
 
 In the estimate a register that drives readers spread over a large die
 starts late by the wire between them (``starts at`` in
@@ -1650,10 +1647,10 @@ the cells of the estimate's worst path.
      - ``make synth-units``
    * - ``chw_refresh``
      - ``SID_BITS=2``
-     - 28,629
-     - 39
+     - 28,656
+     - 52
      - 25
-     - ``pack_pc_grants`` to ``g_pc[1].u_pc.g_sid[1].u_ledger.alarm_q``
+     - ``pack_pc_grants`` to ``g_pc[1].u_pc.g_sid[3].u_ledger.debt_q``
      - ``make synth-units``
    * - ``chw_csr``
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
@@ -1692,17 +1689,17 @@ the cells of the estimate's worst path.
      - ``make synth-units``
    * - small build (``make gatelevel``)
      - ``NUM_CHANNELS=1 SID_BITS=0 QUEUE_DEPTH=32``
-     - 486,988
-     - 32
-     - 31
-     - ``u_train.g_pc[0].u_window.hold_q`` to ``u_slot_pack.busy_q``
+     - 486,752
+     - 36
+     - 10
+     - ``phy_rd[587]`` to ``g_pc[0].u_rdp.g_decode[0].u_rs_decode.syndrome_q``
      - ``make gatelevel``
    * - large build
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
-     - 3,896,349
-     - -135 (missed)
-     - 32
-     - ``g_channel[3].u_channel.g_pc[0].u_txq.u_page.row_cand_q[15]`` to ``g_channel[3].u_channel.g_pc[0].u_txq.u_wrq.u_offer.act_offer_row_q[8]``
+     - 3,901,397
+     - -74 (missed)
+     - 30
+     - ``g_channel[1].u_channel.g_pc[0].u_txq.u_page.row_cand_q[15]`` to ``g_channel[1].u_channel.g_pc[0].u_txq.u_wrq.u_offer.act_offer_row_q[8]``
      - ``make synth``
 
 Earlier runs
@@ -2907,16 +2904,14 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On revision 12e2b3e, whose RTL is that of the final revision b8d0c32,
-``make gatelevel`` ran once with its own synthesis, which reads the
-platform's wire figures. It gave 486,988 cells (86,586 of them registers)
-and met the clock by 32 ps by its estimate of the layout. ``random`` passed
+On revision 5873388, whose synthesized RTL is that of the final revision
+a51d5ce, ``make gatelevel`` ran once with its own synthesis, which reads the
+platform's wire figures. It gave 486,752 cells (86,584 of them registers)
+and met the clock by 36 ps by its estimate of the layout. ``random`` passed
 with 12,309 cycles, 439,397 bytes compared, the ECC pins of 5,382 write
 bursts checked against the code and no channel model violation, and
-``tb_xstart`` passed. The whole target took 1 minute 27 s. On 1113c68, with
-the same synthesized RTL, the run gave the same figures. On 5873388, whose
-RTL is that of 268a1f0, it gave 486,752 cells, 36 ps and the same test
-figures.
+``tb_xstart`` passed. The whole target took 1 minute 35 s. The same run on
+963fe0f, which has the same synthesized RTL, gave the same figures.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
@@ -2927,12 +2922,11 @@ Results
 ~~~~~~~
 
 Every unit was synthesized for these runs with the platform's wire figures
-(see Synthesis). Both ``chw_refresh`` runs and ``chw_slot_pack`` at the
-small build's parameters ran on f54975f, and every other run on 5873388. The
-two revisions differ only in ``rtl/refresh``, its checker, its unit test and
-the documents, and the constraints and layout settings are the same in both.
-So every unit's files are those of f54975f, whose synthesized RTL is that of
-the final revision b8d0c32.
+(see Synthesis). ``chw_slot_pack`` at the small build's parameters ran on
+f54975f, and every other run on 5873388. The two revisions differ only in
+``rtl/refresh``, its checker, its unit test and the documents, and the
+constraints and layout settings are the same in both. The files that each
+layout reads on its revision are those of the final revision a51d5ce.
 Slacks
 are the worst, in picoseconds, each corner timed with its own tree, and the
 total negative slack follows where there is any. The clock tree column gives
@@ -2964,16 +2958,16 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - Layout wall time
      - Target
    * - ``chw_refresh`` (``SID_BITS=0``)
-     - f54975f
-     - 9,128, 10,746
-     - 119.5
-     - 42.4
-     - 304.5
-     - 8.9
-     - 125 to 137, 67 to 75
+     - 5873388
+     - 8,901, 10,421
+     - 140.8
+     - 42.5
+     - 318.7
+     - 9.4
+     - 122 to 135, 64 to 73
      - 0, 0
      - pass
-     - 0:50
+     - 0:30
      - ``pnr-chw_refresh``
    * - ``chw_recfg`` (``NUM_CHANNELS=1``)
      - 5873388
@@ -3108,16 +3102,16 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 11:21
      - ``pnr-large-chw_slot_pack``
    * - ``chw_refresh`` (``SID_BITS=2``)
-     - f54975f
-     - 28,629, 32,732
-     - 119.6
-     - 57.2
-     - 303.1
-     - 14.9
-     - 167 to 185, 96 to 108
+     - 5873388
+     - 28,656, 32,511
+     - 123.8
+     - 59.8
+     - 311.2
+     - 16.6
+     - 170 to 187, 101 to 112
      - 0, 0
      - pass
-     - 2:18
+     - 1:27
      - ``pnr-large-chw_refresh``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
      - 5873388
@@ -3197,7 +3191,7 @@ proved equal to its RTL. The smallest setup margin at WC is 33.5 ps, in
 ``chw_txq`` at the large build's parameters, followed by ``chw_slot_pack``
 (37.3 ps at the large build's parameters and 48.4 ps at the small
 build's). The smallest hold margin at BC is 7.4 ps, in ``chw_train``, whose
-two layouts gave the same routed netlist, and 8.9 ps in ``chw_refresh`` at
+two layouts gave the same routed netlist, and 9.4 ps in ``chw_refresh`` at
 the small build's parameters. The references of
 ``chw_train`` and ``chw_recfg`` name an x (for ``chw_recfg`` a constant x,
 ``x Const in chw_recfg``, whose source was not traced), so their checks

@@ -5,14 +5,14 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-This is release 1.2, on revision b8d0c32 of the RTL. Every feature of the
+This is release 1.2, on revision a51d5ce of the RTL. Every feature of the
 requirements is built. Synthesis now times wires with the resistance and
 capacitance that the router uses, so every unit was laid out again for this
 release, met both corners and was proved equal to its RTL, and the
 synthesized small build passes the gate-level tests. The whole small build
 was last laid out on 8cce741, before that change, and not on this RTL. The
 known issues below list the targets that are missed, among them the large
-build's clock by 135 ps. None of them is a data corruption. One is an
+build's clock by 74 ps. None of them is a data corruption. One is an
 unbounded wait: an aged read can wait for as long as writes keep the write
 queue at or above its high watermark. No other known issue is a hang while
 the device and the PHY work within their rules (row Z5 of the design review
@@ -119,21 +119,19 @@ whole run. The tools behind these targets and their versions are in
 
 ## Measured results
 
-The final RTL revision is b8d0c32. Its synthesized files (all of `rtl/` but
-the checkers in `rtl/sva`) are those of f54975f, and so are those of 1113c68
-and 12e2b3e. Revision 5873388 has the RTL of 268a1f0, which differs from
-f54975f only in `rtl/refresh` and its checker. Each row gives the revision its
-figure was taken on and the make target that measured it, and the top-level
-tests print their figures in their logs under `build/test/`. The RTL of
-f54975f differs from 8cce741 in refresh (REFpb rounds only above the round
-limit of the timing set, no REFpb while an obligation holds every bank, and
-REFab refresh held while the round limit catches up with a commit), in the
-queue (a column offer stays in the next choice while the window cannot take a
-pick, and a pick loaded beside a busy candidate register must be able to
-follow it) and in the AXI read side (the AR port maps its address with a map
-of its own). The RTL of 8cce741 differs from c85accb in the queue's line
-order, the refresh spare time, per-burst poison and the training and power
-entry rules.
+The final RTL revision is a51d5ce. Its synthesized files (all of `rtl/` but
+the checkers in `rtl/sva`) are those of 268a1f0, and so are those of 5873388
+and 963fe0f, on which the synthesis, layout and gate-level figures were taken.
+Each row gives the revision its figure was taken on and the make target that
+measured it, and the top-level tests print their figures in their logs under
+`build/test/`. The RTL of a51d5ce differs from 8cce741 in refresh (REFpb
+rounds only above the round limit of the timing set, and no REFpb while an
+obligation holds every bank), in the queue (a column offer stays in the next
+choice while the window cannot take a pick, and a pick loaded beside a busy
+candidate register must be able to follow it) and in the AXI read side (the AR
+port maps its address with a map of its own). The RTL of 8cce741 differs from
+c85accb in the queue's line order, the refresh spare time, per-burst poison
+and the training and power entry rules.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
@@ -141,12 +139,12 @@ entry rules.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.1% per port (large build, seed 1), 93.0% to 94.3% (large, seed 2), just under 90% (printed 90.0%) and 91.9% (small, seed 1) and 88.0% and 89.9% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 8cce741 (`.ci/run`); on 1f82f84 (RTL of c85accb) small 89.5% and 91.7%, and 87.6% and 89.6% |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,988 cells) met with 32 ps to spare by the synthesis estimate of the layout; large build (3,896,349 cells) missed by 135 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 1113c68 (synthesized RTL of b8d0c32), the small build the same on 12e2b3e; f5fc6ad for release 1.0 |
-| clock, units alone | as above | every unit meets at the large build's parameters where those differ but `chw_slot_pack`, which misses by 27 ps alone (see the known issues); see the synthesis table of `doc/verification.rst` | `make synth-units` | f54975f |
-| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 33.5 ps (`chw_txq`, large), least BC hold slack 7.4 ps (`chw_train`); see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_refresh` (both) and `chw_slot_pack` (small) f54975f, the others 5873388, whose files of those units are those of f54975f |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,752 cells) met with 36 ps to spare by the synthesis estimate of the layout; large build (3,901,397 cells) missed by 74 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 5873388 (the large build on an exported copy of it), the small build the same on 963fe0f; f5fc6ad for release 1.0 |
+| clock, units alone | as above | every unit meets at the large build's parameters where those differ but `chw_slot_pack`, which misses by 27 ps alone (see the known issues); see the synthesis table of `doc/verification.rst` | `make synth-units` | 963fe0f |
+| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 33.5 ps (`chw_txq`, large), least BC hold slack 7.4 ps (`chw_train`); see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_slot_pack` (small) f54975f, the others 5873388, each with the files of its unit in a51d5ce |
 | layout of the whole small build, both corners | as above | met on 8cce741 with the earlier synthesis flow: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed; not run on the final RTL | layout step of `make pnr-small-build` | 8cce741 |
 | equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved (where a reference holds an x, as in `chw_recfg`, the netlist may hold any value there); the whole small build never decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the unit layouts; whole small build 05ebae8 |
-| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 12e2b3e (RTL of b8d0c32), the same on 1113c68 and 5873388 (RTL of 268a1f0) |
+| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 5873388, the same on 963fe0f |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 8cce741 (`.ci/run`), 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 530 and 375 cycles (large, seeds 1 and 2), 115 and 114 (small, seeds 1 and 2); the test checks the tighter 813 and 386 | `make test TESTS=sched_starve_refpb` | 8cce741 (`.ci/run`) |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
@@ -164,27 +162,22 @@ entry rules.
 Each line is a check that is unmet, a test that fails, or a weakness found by
 a test, a probe, or a review of the design or of its tests.
 
-- The large build misses 480 MHz at the slow corner by 135 ps by the synthesis
-  estimate of the layout on 1113c68, whose synthesized RTL is that of the
-  final revision (3,896,349 cells, 11.1 GB, `make synth`), against 74 ps on
-  5873388 (RTL of 268a1f0, 3,901,397 cells) and 72 ps on release 1.0
-  (f5fc6ad). The latest paths run in the queue, from the page state's row
-  candidate into the write queue's ACT offer (`u_page.row_cand_q` to
-  `u_wrq.u_offer.act_offer_row_q`, -134.5 ps to -124.4 ps in four PCs), then
-  from the read data into the RS decoder's syndrome (-94.6 ps) and from the AR
-  port into the AXI read side's insert flag (-93.2 ps). Only the refresh unit
-  changed between the two runs, and it is on none of these paths. The worst
-  path's logic took 1,862 ps against 1,777 ps, and why synthesis built it
-  slower was not traced. Two changes brought it back from the 260 ps of
-  1997245. The synthesis now times wires with the router's resistance and
-  capacitance, which are 1.8 times lower than the values it took from the
-  cells, and the AR port's address goes straight into a map of its own.
-  Without them one path out of reach made the synthesis build every other path
-  as late. On the RTL before this release's queue and refresh changes the same
-  flow missed by 8 ps. Each unit alone meets at the large build's parameters
-  in its layout.
+- The large build misses 480 MHz at the slow corner by 74 ps by the synthesis
+  estimate of the layout on an exported copy of 5873388, whose synthesized RTL
+  is that of the final revision (3,901,397 cells, 11.1 GB, `make synth`),
+  against 72 ps on release 1.0 (f5fc6ad). The latest paths run in the queue,
+  from the page state's row candidate into the write queue's ACT offer
+  (`u_page.row_cand_q` to `u_wrq.u_offer.act_offer_row_q`, -73.9 ps), then
+  from the AR port into the AXI read side's insert flag (-42 ps). Two changes
+  brought it back from the 260 ps of 1997245. The synthesis now times wires
+  with the router's resistance and capacitance, which are 1.8 times lower than
+  the values it took from the cells, and the AR port's address goes straight
+  into a map of its own. Without them one path out of reach made the synthesis
+  build every other path as late. On the RTL before this release's queue and
+  refresh changes the same flow missed by 8 ps. Each unit alone meets at the
+  large build's parameters in its layout.
 - `chw_slot_pack` alone misses 480 MHz by 27 ps in its own synthesis
-  (`make synth-units`, on f54975f, path `recfg_pack_row_cand` to
+  (`make synth-units`, on 963fe0f, path `recfg_pack_row_cand` to
   `pack_train_row_grant`) with the wire figures of this release, while its
   layouts meet at both builds' parameters.
 - The routed netlist of the whole small build is not proved equal to its
