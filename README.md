@@ -12,11 +12,13 @@ release, met both corners and was proved equal to its RTL, and the
 synthesized small build passes the gate-level tests. The whole small build
 was last laid out on 8cce741, before that change, and not on this RTL. The
 known issues below list the targets that are missed, among them the large
-build's clock by 74 ps. None of them is a data corruption. One is an
-unbounded wait: an aged read can wait for as long as writes keep the write
-queue at or above its high watermark. No other known issue is a hang while
-the device and the PHY work within their rules (row Z5 of the design review
-needs a PHY fault).
+build's clock by 74 ps. None of them is a data corruption. Two are
+unbounded waits: an aged read can wait for as long as writes keep the write
+queue at or above its high watermark, and a line in the issue window can wait
+for as long as lines of another SID keep both candidate registers busy, which
+a unit test shows with one pattern of column grants but no top-level test has
+shown. No other known issue is a hang while the device and the PHY work
+within their rules (row Z5 of the design review needs a PHY fault).
 
 Each AXI burst is split into line requests, one per beat, queued per PC and
 scheduled first-ready first-come onto the row and column slots that the two PCs
@@ -173,9 +175,10 @@ a test, a probe, or a review of the design or of its tests.
   with the router's resistance and capacitance, which are 1.8 times lower than
   the values it took from the cells, and the AR port's address goes straight
   into a map of its own. Without them one path out of reach made the synthesis
-  build every other path as late. On the RTL before this release's queue and
-  refresh changes the same flow missed by 8 ps. Each unit alone meets at the
-  large build's parameters in its layout.
+  build every other path as late. The estimate is fragile: a change of the
+  refresh unit alone, which is on none of these paths, moved it to 135 ps,
+  and why was not traced (see Synthesis in `doc/verification.rst`). Each unit
+  alone meets at the large build's parameters in its layout.
 - `chw_slot_pack` alone misses 480 MHz by 27 ps in its own synthesis
   (`make synth-units`, on 963fe0f, path `recfg_pack_row_cand` to
   `pack_train_row_grant`) with the wire figures of this release, while its
