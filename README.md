@@ -10,7 +10,8 @@ requirements is built. Synthesis now times wires with the resistance and
 capacitance that the router uses, so every unit was laid out again for this
 release, met both corners and was proved equal to its RTL, and the
 synthesized small build passes the gate-level tests. The whole small build
-was last laid out on 8cce741, before that change, and not on this RTL. The
+was last laid out on 7665a71, whose RTL is that of release 1.1, before that
+change, and not on this RTL. The
 known issues below list the targets that are missed, among them the large
 build's clock by 74 ps. None of them is a data corruption. Two are
 unbounded waits: an aged read can wait for as long as writes keep the write
@@ -144,7 +145,7 @@ and the training and power entry rules.
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,752 cells) met with 36 ps to spare by the synthesis estimate of the layout; large build (3,901,397 cells) missed by 74 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 5873388 (the large build on an exported copy of it), the small build the same on 963fe0f; f5fc6ad for release 1.0 |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ but `chw_slot_pack`, which misses by 27 ps alone (see the known issues); see the synthesis table of `doc/verification.rst` | `make synth-units` | 963fe0f |
 | layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 33.5 ps (`chw_txq`, large), least BC hold slack 7.4 ps (`chw_train`); see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_slot_pack` (small) f54975f, the others 5873388, each with the files of its unit in a51d5ce |
-| layout of the whole small build, both corners | as above | met on 8cce741 with the earlier synthesis flow: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed; not run on the final RTL | layout step of `make pnr-small-build` | 8cce741 |
+| layout of the whole small build, both corners | as above | met on 7665a71 (the RTL of 8cce741, with constraints that still set minimum delays on the crossing ports) with the earlier synthesis flow: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed; not run on the final RTL | layout step of `make pnr-small-build` | 7665a71 |
 | equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved (where a reference holds an x, as in `chw_recfg`, the netlist may hold any value there); the whole small build never decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the unit layouts; whole small build 05ebae8 |
 | gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 5873388, the same on 963fe0f |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 8cce741 (`.ci/run`), 05ebae8 |
