@@ -8,18 +8,17 @@ APB4 register port.
 This is release 1.2, on revision a51d5ce of the RTL. Every feature of the
 requirements is built. Synthesis now times wires with the resistance and
 capacitance that the router uses, so every unit was laid out again for this
-release, met both corners and was proved equal to its RTL, and the
-synthesized small build passes the gate-level tests. The whole small build
-was last laid out on 7665a71, whose RTL is that of release 1.1, before that
-change, and not on this RTL. The
-known issues below list the targets that are missed, among them the large
-build's clock by 74 ps. None of them is a data corruption. Two are
-unbounded waits: an aged read can wait for as long as writes keep the write
-queue at or above its high watermark, and a line in the issue window can wait
-for as long as lines of another SID keep both candidate registers busy, which
-a unit test shows with one pattern of column grants but no top-level test has
-shown. No other known issue is a hang while the device and the PHY work
-within their rules (row Z5 of the design review needs a PHY fault).
+release, met both corners and was proved equal to its RTL, and the synthesized
+small build passes the gate-level tests. The whole small build was last laid
+out on 7665a71, whose RTL is that of release 1.1, before that change, and not
+on this RTL. The known issues below list the targets that are missed, among
+them the large build's clock by 74 ps. None of them is a data corruption. Two
+are unbounded waits: an aged read can wait for as long as writes keep the
+write queue at or above its high watermark, and a line in the issue window can
+wait for as long as lines of another SID keep both candidate registers busy,
+which a unit test shows with one pattern of column grants but no top-level
+test has shown. No other known issue is a hang while the device and the PHY
+work within their rules (row Z5 of the design review needs a PHY fault).
 
 Each AXI burst is split into line requests, one per beat, queued per PC and
 scheduled first-ready first-come onto the row and column slots that the two PCs
