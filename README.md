@@ -138,7 +138,7 @@ and the training and power entry rules.
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
 | sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.0% to 96.3% per port (large build), 93.9% and 93.6% (small), every read compared | `make test TESTS=top_perf_sequential` | 8cce741 (`.ci/run`), the same on 1f82f84 (RTL of c85accb) |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.1% to 94.1% per port (large build, seed 1), 93.0% to 94.3% (large, seed 2), just under 90% (printed 90.0%) and 91.9% (small, seed 1) and 88.0% and 89.9% (small, seed 2), both small runs known failures, every read compared | `make test TESTS=top_perf_random` | 8cce741 (`.ci/run`); on 1f82f84 (RTL of c85accb) small 89.5% and 91.7%, and 87.6% and 89.6% |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.4% to 94.3% per port (large, seed 1), 93.2% to 94.5% (large, seed 2), 90.4% and 89.9% (small, seed 1, a known failure), 90.6% and 91.1% (small, seed 2), every read compared | `make test TESTS=top_perf_random` | a51d5ce (`.ci/run`) |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,752 cells) met with 36 ps to spare by the synthesis estimate of the layout; large build (3,901,397 cells) missed by 74 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 5873388 (the large build on an exported copy of it), the small build the same on 963fe0f; f5fc6ad for release 1.0 |
@@ -153,11 +153,11 @@ and the training and power entry rules.
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 8cce741 (`.ci/run`), 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
-| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`): in `.ci/run` on 2d98055, 21 passed and `refresh_spare_ab` was stopped at the then 360 s processor limit; run alone on the final RTL it passes at its depth of 16 in 291 s, within the limit of 720 s that CI now gives | `make formal` | 2d98055 (`.ci/run`), 45a3b2f (`refresh_spare_ab` alone) |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | 2d98055 (`.ci/run`) |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,968 of 4,981) and 99.2% of branches (3,918 of 3,950) over the 34 runs of the coverage list, all passed under Verilator | `make coverage` | 2d98055 (`.ci/run`) |
-| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | 2d98055 (`.ci/run`) |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | on 2d98055, beside layouts and large syntheses, 61 minutes and 23,850 s of processor time, 17,969 s of it in the test step (708 tests: 701 passed, 6 known failures, 1 failed); the failed run `top_grant_spill_large` and the formal task stopped at its processor limit were mended afterwards, and the coverage step failed with the test step, its figures met; no whole run was made on the final revision | `.ci/run` | 2d98055 |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,223 s of processor time; `refresh_spare_ab` took 201 s of its 720 s limit | `make formal` | a51d5ce (`.ci/run`) |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | a51d5ce (`.ci/run`) |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,968 of 4,981) and 99.3% of branches (3,921 of 3,950) over the 37 runs of the coverage list, all passed under Verilator | `make coverage` | a51d5ce (`.ci/run`) |
+| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | a51d5ce (`.ci/run`) |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | every step passed in 34 minutes (2,047 s) and 15,753 s of processor time, 12,105 s of it in the test step (715 tests: 706 passed, 9 known failures), with other work on the machine at the start of the run | `.ci/run` | a51d5ce |
 
 ## Known issues
 
@@ -211,23 +211,19 @@ a test, a probe, or a review of the design or of its tests.
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
   corner at its own tree.
-- CI misses its time limits. The run on 2d98055 took 61 minutes and 23,850 s
-  of processor time for 708 tests and the other steps, while layouts and
-  large syntheses ran beside it. The run on 8cce741, on this machine with eight
-  cores and with unit layouts running beside it, passed every step in 43
-  minutes and 16,972 s of processor time, against 35 minutes and about
-  12,000 s, so a machine with two cores would not finish within two hours.
-  The test step took 13,162 s for 681 tests. The run on 1f82f84 (RTL of
-  c85accb) took 62 minutes and 29,319 s, 23,429 s of it in the test step and
-  22,216 s in the 353 top-level tests, at 10 to 488 s each in the large build
-  and up to 92 s in the small one. Each test now runs on one
-  simulation and one build thread, and the tests of one build share the
-  first test's compiled cache instead of copying it. A run from that cache
-  still compiles, beside the simulation, the code that the first test did
-  not reach: in single runs `top_pwr_down_refresh_large` took 110 to 140 s
-  of processor time from it, against 46 to 56 s from its own cache. The
-  simulator's compiled two-state mode fell back to a slow form for this
-  testbench, so no test runs there.
+- CI misses its processor-time aim. The run on a51d5ce passed every step in
+  34 minutes on eight cores, within the 35-minute limit but above the 30
+  aimed at, and took 15,753 s of processor time against about 12,000 s, so a
+  machine with two cores would need over two hours. The test step took
+  12,105 s for 715 tests, coverage 1,659 s, formal 1,223 s, mutants 573 s and
+  lint 188 s. Most of a large-build test's time goes to the controller and
+  its bound checkers (an idle large build took 8.6 ms of processor time per
+  cycle with the checkers and 3.4 ms without) and to the simulator's compile
+  of the code a run reaches. Tests of one build and test name run in
+  families on one cache, which cut the follow-up runs of the large build by
+  a quarter to a half in paired runs. The simulator's batch mode needs a
+  testbench built on its own library, and its compiled two-state mode fell
+  back to a slow form for this testbench, so neither is used.
 - `sched_conflict_refpb_refi_large` fails (marked xfail). It runs a read
   that conflicts with a row-hit stream in REFpb mode at tREFI 1,500 CK in the
   large build, looks for W_REFI and for a REFpb to every bank of the stream.
