@@ -989,7 +989,11 @@ run and for part of a compile.
 
 CI aims at 30 minutes on eight cores and must end within 35. Its processor
 time must stay under about 12,000 s, so that a machine with two cores still
-ends within two hours. Both aims are missed. The run on 8cce741, the RTL of
+ends within two hours. The run on a51d5ce, the RTL of release 1.2, passed
+every step in 2,047 s, within the 35-minute limit, and took 15,753 s of
+processor time, above the aim: 12,105 s in the test step (715 tests, 706
+passed and 9 known failures), 1,659 s in coverage, 1,223 s in formal, 573 s
+in mutants and 188 s in lint. The run on 8cce741, the RTL of
 release 1.1, passed every step in 2,576 s and 16,972 s of processor time,
 with unit layouts and the whole small build's layout running beside it. Its
 test step ran 681 tests, 671 passed and 10 known failures. The run on
