@@ -47,7 +47,9 @@ module chw_refresh_mode_checker
   logic    expected_q;
   logic    checked_q;
   logic    settled;
+  int      limit_now;
 
+  assign limit_now = limit_halves(cfg_timing);
   assign settled = (stable_q >= LIMIT_STAGES - 1) && limit_inputs_equal(cfg_timing, timing_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -59,13 +61,13 @@ module chw_refresh_mode_checker
       expected_q <= 1'b0;
       checked_q  <= 1'b0;
     end else begin
-      limit_d_q[0] <= limit_halves(cfg_timing);
+      limit_d_q[0] <= limit_now;
       for (int stage = 1; stage < LIMIT_STAGES; stage++) limit_d_q[stage] <= limit_d_q[stage-1];
       if (cycles_q <= LIMIT_STAGES) cycles_q <= cycles_q + 1;
       timing_q <= cfg_timing;
       if (!limit_inputs_equal(cfg_timing, timing_q)) stable_q <= 0;
       else if (stable_q < LIMIT_STAGES) stable_q <= stable_q + 1;
-      expected_q <= per_bank && (2 * int'(cfg_timing.refi) > limit_halves(cfg_timing));
+      expected_q <= per_bank && (2 * int'(cfg_timing.refi) > limit_now);
       checked_q  <= settled;
     end
   end
@@ -80,7 +82,7 @@ module chw_refresh_mode_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cycles_q > LIMIT_STAGES && checked_q |-> per_bank_rounds == expected_q)
   else $error("REFpb rounds %0d at tREFI %0d CK against a round limit of %0d half CK",
-              per_bank_rounds, $past(cfg_timing.refi), $past(limit_halves(cfg_timing)));
+              per_bank_rounds, $past(cfg_timing.refi), $past(limit_now));
 
   a_rounds_only_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n) per_bank_rounds |-> $past(per_bank))
