@@ -15,6 +15,21 @@ build_root=$(dirname "$build")
 rm -rf "$build/cache" "$build/first.txt" "$build/rest.txt"
 mkdir -p "$build/cache"
 
+# Name of a build's cache folder, from a test line's file list, top and
+# options; plusargs, the seed and the xfail mark are not part of the build
+build_tag() {
+  local flist=$1 top=$2 word options=()
+  shift 2
+  for word in "$@"; do
+    case $word in
+      seed=* | xfail | +*) ;;
+      *) options+=("$word") ;;
+    esac
+  done
+  printf '%s_' "$flist" "$top" "${options[@]}" | tr -c 'A-Za-z0-9_=\n' '_'
+}
+export -f build_tag
+
 # Each test's build: its file list, top and options other than plusargs.
 # The first test of a build compiles it into a cache, and the other tests
 # of the build share that folder. A run never writes a cache file in place
@@ -33,9 +48,8 @@ run_one() {
       *) options+=("$word") ;;
     esac
   done
-  local tag cache
-  tag=$(printf '%s_' "$flist" "$top" "${options[@]}" | tr -c 'A-Za-z0-9_=\n' '_')
-  cache=${FAMILY_CACHE:-$build/cache/$tag}
+  local cache
+  cache=${FAMILY_CACHE:-$build/cache/$(build_tag "$flist" "$top" "${options[@]}")}
   local start=$SECONDS
   if [ "${RUN_PHASE:-}" = first ]; then
     rm -rf "$cache" && mkdir -p "$cache"
@@ -73,13 +87,11 @@ export -f run_one
 # the build's folder, which a run never changes in place, and is removed at
 # the family's end.
 run_family() {
-  local list=$1 line tag words
+  local list=$1 first words
   FAMILY_CACHE=$(mktemp -d "$build/cache/family.XXXXXX")
   export FAMILY_CACHE
-  read -r line <"$list"
-  tag=$(echo "$line" | awk '{ printf "%s_%s_", $2, $3; for (i = 4; i <= NF; i++) if ($i !~ /^(\+|seed=|xfail$)/) printf "%s_", $i }' |
-    tr -c 'A-Za-z0-9_=\n' '_')
-  cp -al "$build/cache/$tag/." "$FAMILY_CACHE/" 2>/dev/null
+  read -r -a first <"$list"
+  cp -al "$build/cache/$(build_tag "${first[@]:1}")/." "$FAMILY_CACHE/" 2>/dev/null
   while read -r -a words; do
     run_one "${words[@]}" </dev/null
   done <"$list"
