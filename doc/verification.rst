@@ -554,6 +554,29 @@ always waiting between its handshake and its first column command, so the
 pins show almost no cycle that W covers, and no stated bound applies to the
 rest.
 
+The ``top_aged_read_writes_*`` and ``top_aged_write_reads_small`` tests of
+``aged.list`` put one aged request beside a steady stream of the other kind
+on one port, with the standard set, reset values and REFpb mode. The port
+takes a 64 B write in every cycle it can. In the small build the writes go to
+random column pairs of one row in each of banks 8, 10 and 15, which stay
+open, and they merge in the queue, so about 0.9 writes a cycle are answered.
+In the large build (ports 3 and 7) they go to random rows of every bank but
+bank 55. From cycle 932 of the stream one read of row 14987 follows, in a
+bank that no write touches (bank 1, or 55 in the large build). The
+``conflict`` run reads that row of bank 15 instead, ``rows`` reads three rows
+of bank 1 20 cycles apart, and ``banks`` row 14987 of banks 1 to 3. Each read
+must end, from its AR to its last beat, within AGE_CAP + ceil(2 x tCCDL x 2Q
+/ 3) + W_REFI, ceil(2 x tCCDL / 3) for the second burst, ceil(RL / 3) and
+12 cycles of the port, because every request of both queues can be older.
+That is 990 cycles in the small build and 3,566 in the large one. ``top_aged_write_reads_small``
+is the converse. The port reads random column pairs of one row in each of
+banks 8, 10 and 15 at AGE_CAP 16, under which these row hits are aged, and
+one write of bank 1 row 14987 must reach the frame with its first WR within
+the same line bound plus 4 cycles from its W handshake, 925 cycles. Each
+stream stops once its requests are served or past their bound, so a run that
+fails still ends early, and prints the wait and the requests of the other
+kind answered meanwhile.
+
 Runs before and after the refresh and pick mends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

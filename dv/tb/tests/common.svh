@@ -152,6 +152,8 @@ task automatic run_named_test(string name);
     "line_order_random": test_line_order_random();
     "aged_pick": test_aged_pick();
     "probe": test_probe();
+    "read_beside_writes": test_read_beside_writes();
+    "write_beside_reads": test_write_beside_reads();
     default: run_review2_test(name);
   endcase
 endtask
