@@ -349,6 +349,8 @@ module tb_hbmc
   `include "tests/test_line_order.svh"
   `include "tests/test_aged_pick.svh"
   `include "tests/test_probe.svh"
+  `include "tests/test_deskew_bank0.svh"
+  `include "tests/test_sched_live.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -151,6 +151,9 @@ task automatic run_named_test(string name);
     "line_order_split": test_line_order_split();
     "line_order_random": test_line_order_random();
     "aged_pick": test_aged_pick();
+    "deskew_bank0": test_deskew_bank0();
+    "deskew_bank0_stream": test_deskew_bank0_stream();
+    "sched_live": test_sched_live();
     "probe": test_probe();
     default: run_review2_test(name);
   endcase
