@@ -267,6 +267,17 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
+- `deskew_bank0_*` fail (marked xfail). A deskew window precharges bank 0
+  whatever the queue has opened there, and the next window may start
+  DESKEW_GAP cycles after the release, so a request to bank 0 of a training
+  port can wait out a whole sweep. With DESKEW_GAP 4 and the reset sweep a
+  read of bank 0 in the small build has no host ACT to bank 0 in 29 windows
+  and goes past its bound of 1,161 cycles, and in the large build at tREFI
+  1,500 CK a 4-line read of bank 0 is still open 10,231 cycles after its AR.
+- `sched_live_*` fail (marked xfail). When SCHED0.BG_AWARE is written from 0
+  to 1 under traffic, the queue checker judges a candidate loaded under
+  BG_AWARE 0 by the new value, and `a_cand_loaded_partner` fails on every
+  seed although every read is right.
 - In the large build, a run of more than 10 map check requests as close as
   APB allows can leave a request without a report of its own on a port,
   because each port counts at most 7 waiting requests, as the register
