@@ -6,6 +6,7 @@ int bank0_reads_done;
 bit bank0_running;
 axi_burst bank0_stalled;
 longint bank0_stalled_limit;
+longint bank0_stalled_at;
 
 function automatic int bank0_row(int reserved, int other = -1);
   int row;
@@ -40,6 +41,7 @@ task automatic bank0_read_thread(int port, int id, int reserved, int bound);
       if (bank0_stalled == null) begin
         bank0_stalled = b;
         bank0_stalled_limit = bound;
+        bank0_stalled_at = cycle;
       end
       break;
     end
@@ -48,14 +50,16 @@ task automatic bank0_read_thread(int port, int id, int reserved, int bound);
     if (b.t_done - b.t_addr > bound) begin
       bank0_stalled = b;
       bank0_stalled_limit = bound;
+      bank0_stalled_at = cycle;
     end
   end
 endtask
 
-// One requested sweep of a port, polled in TRAIN_STATUS. Every window may
-// take DESKEW_LENGTH, the gap after it and one turn of the queue.
+// One sweep of a port, polled in TRAIN_STATUS from its request, or from
+// its first busy reading where it starts after DESKEW_INTERVAL. Every window
+// may take DESKEW_LENGTH, the gap after it and one turn of the queue.
 task automatic bank0_timed_sweep(int port, deskew_sweep_t sweep, group_eye_t eyes[DESKEW_GROUPS],
-                                 int length, int gap, int turn, string what);
+                                 int length, int gap, int turn, bit request, string what);
   int write_code[DESKEW_GROUPS];
   int read_code[DESKEW_GROUPS];
   deskew_result_t want;
@@ -67,16 +71,21 @@ task automatic bank0_timed_sweep(int port, deskew_sweep_t sweep, group_eye_t eye
   want = deskew_expected(eyes, write_code, read_code, sweep);
   limit = want.windows * (length + gap + turn);
   begin_cycle = cycle;
-  apb.write(REG_TRAIN_CTRL, 32'(1) << (TRAIN_DESKEW_REQ_SHIFT + port));
+  if (request) apb.write(REG_TRAIN_CTRL, 32'(1) << (TRAIN_DESKEW_REQ_SHIFT + port));
   seen = 0;
   forever begin
     apb.read(REG_TRAIN_STATUS, value);
-    if (value[TRAIN_DESKEW_BUSY_SHIFT+port]) seen = 1;
-    else if (seen) break;
-    if (cycle - begin_cycle > limit) break;
+    if (value[TRAIN_DESKEW_BUSY_SHIFT+port]) begin
+      if (!seen && !request) begin_cycle = cycle;
+      seen = 1;
+    end else if (seen) begin
+      break;
+    end
+    if (cycle - begin_cycle > limit || bank0_stalled != null) break;
     repeat (4) @(posedge clk);
   end
 
+  if (bank0_stalled != null) return;
   $display("tb_hbmc: %s: sweep of %0d windows took %0d cycles, limit %0d", what, want.windows,
            cycle - begin_cycle, limit);
   if (!seen) begin
@@ -106,7 +115,7 @@ function automatic void bank0_report_stall(int reserved, int from_index, string 
           what,
           bank0_stalled.describe(),
           bank0_stalled.t_addr,
-          cycle,
+          bank0_stalled_at,
           bank0_stalled_limit,
           windows.size(),
           bank0_host_acts(
@@ -122,8 +131,9 @@ endfunction
 // Each read must end within the bound on a read burst plus one window.
 // +GAP and +INTERVAL set DESKEW_GAP and DESKEW_INTERVAL, +PER_BANK the
 // refresh mode and +CYCLES the length. Without +SWEEPS the sweep has its
-// reset values and repeats. +SWEEPS=n instead requests n short sweeps one
-// after another, each of which must end within its own limit.
+// reset values and repeats. +SWEEPS=n instead runs n sweeps of 51 windows,
+// requested one after another or, with an interval, repeating by
+// themselves, and each must end within its own limit.
 task automatic test_deskew_bank0();
   group_eye_t eyes[DESKEW_GROUPS];
   train_window_t windows[$];
@@ -186,10 +196,8 @@ task automatic test_deskew_bank0();
   bank0_stalled = null;
   bank0_worst = 0;
   bank0_reads_done = 0;
-  if (sweeps == 0) begin
-    apb.write(REG_DESKEW_INTERVAL, interval);
-    apb.write(REG_TRAIN_CTRL, 32'(1) << TRAIN_DESKEW_REQ_SHIFT);
-  end
+  apb.write(REG_DESKEW_INTERVAL, interval);
+  if (sweeps == 0) apb.write(REG_TRAIN_CTRL, 32'(1) << TRAIN_DESKEW_REQ_SHIFT);
 
   fork
     bank0_read_thread(0, 1, reserved, bound);
@@ -199,7 +207,8 @@ task automatic test_deskew_bank0();
         while (cycle - start < run_cycles && bank0_stalled == null) @(posedge clk);
       end else begin
         for (int s = 0; s < sweeps && bank0_stalled == null; s++)
-        bank0_timed_sweep(0, sweep, eyes, length, gap, bound, $sformatf("sweep %0d", s));
+        bank0_timed_sweep(0, sweep, eyes, length, gap, bound, s == 0 || interval == 0, $sformatf(
+                          "sweep %0d", s));
       end
       bank0_running = 0;
     end
@@ -322,6 +331,7 @@ task automatic test_deskew_bank0_stream();
         if (!conflicts[k].done && bank0_stalled == null && cycle - sent[k] > limits[k] + 100) begin
           bank0_stalled = conflicts[k];
           bank0_stalled_limit = limits[k];
+          bank0_stalled_at = cycle;
         end
         if (bank0_stalled != null) break;
       end
@@ -355,6 +365,7 @@ task automatic test_deskew_bank0_stream();
       if (cycle - sent[k] > limits[k] + 100) begin
         bank0_stalled = conflicts[k];
         bank0_stalled_limit = limits[k];
+        bank0_stalled_at = cycle;
       end
     end
     if (!open) break;
