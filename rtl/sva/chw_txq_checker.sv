@@ -295,19 +295,24 @@ module chw_txq_checker
   // A register that loads a request while the other one keeps its own
   // loads only a request that can follow it 2 CK later. The packer grants
   // the first register first when two bursts cannot pair, so a younger
-  // request loaded beside an older one could pass it for good.
+  // request loaded beside an older one could pass it for good. The load
+  // was decided in the previous cycle, so it is judged by that cycle's
+  // BG_AWARE, which may be written under traffic.
   logic [CAND_PORTS-1:0] cand_busy_q;
   logic [CAND_PORTS-1:0] cand_loaded;
   logic [CAND_PORTS-1:0] cand_follows;
   logic [CAND_PORTS-1:0] cand_valid_q;
   logic [CAND_PORTS-1:0] cand_done_q;
+  logic                  bg_aware_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_busy_q  <= '0;
       cand_valid_q <= '0;
       cand_done_q  <= '0;
+      bg_aware_q   <= 1'b0;
     end else begin
+      bg_aware_q <= bg_aware;
       for (int k = 0; k < CAND_PORTS; k++) begin
         cand_valid_q[k] <= col_cand[k].valid;
         cand_done_q[k]  <= col_cand[k].valid && col_grant[k] && col_cand[k].last;
@@ -321,8 +326,8 @@ module chw_txq_checker
       cand_loaded[k] = col_cand[k].valid && (!cand_valid_q[k] || cand_done_q[k]);
       cand_follows[k] = (col_cand[k].req.bank[BANK_BITS-1:BA_BITS] ==
                          col_cand[1-k].req.bank[BANK_BITS-1:BA_BITS]) &&
-          (!bg_aware || bank_group(col_cand[k].req.bank[BA_BITS-1:0], timing.bg_sel) !=
-                        bank_group(col_cand[1-k].req.bank[BA_BITS-1:0], timing.bg_sel));
+          (!bg_aware_q || bank_group(col_cand[k].req.bank[BA_BITS-1:0], timing.bg_sel) !=
+          bank_group(col_cand[1-k].req.bank[BA_BITS-1:0], timing.bg_sel));
     end
   end
 

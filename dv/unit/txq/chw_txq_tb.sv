@@ -1540,6 +1540,24 @@ module chw_txq_tb #(
     col_grant_serial = 1'b0;
   endtask
 
+  // Random traffic while SCHED0.BG_AWARE is written every few cycles, as
+  // firmware may do under traffic. A load decided under one setting shows in
+  // the candidate registers in the cycle the next one takes effect.
+  task automatic scenario_bg_aware_toggle();
+    bit stop = 1'b0;
+    fork
+      run_until_drained(WATCHDOG_CYCLES);
+      begin
+        while (!stop) begin
+          repeat ($urandom_range(1, 12)) @(negedge clk);
+          cfg_sched.bg_aware = $urandom_range(1);
+        end
+      end
+    join_any
+    stop = 1'b1;
+    cfg_sched.bg_aware = 1'b1;
+  endtask
+
   // Reset in mid-traffic, then an insert in the first cycle the queue accepts
   // one. What was in flight is dropped, so the checks cover only the traffic
   // after the reset, which goes to other rows.
@@ -1700,6 +1718,11 @@ module chw_txq_tb #(
       "offer_cadence": scenario_offer_cadence();
       "window_order": scenario_window_order();
       "window_partner": scenario_window_partner();
+      "bg_aware_toggle": begin
+        banks_used = 8;
+        col_grant_percent = 80;
+        scenario_bg_aware_toggle();
+      end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
