@@ -274,10 +274,6 @@ a test, a probe, or a review of the design or of its tests.
   read of bank 0 in the small build has no host ACT to bank 0 in 29 windows
   and goes past its bound of 1,161 cycles, and in the large build at tREFI
   1,500 CK a 4-line read of bank 0 is still open 10,231 cycles after its AR.
-- `sched_live_*` fail (marked xfail). When SCHED0.BG_AWARE is written from 0
-  to 1 under traffic, the queue checker judges a candidate loaded under
-  BG_AWARE 0 by the new value, and `a_cand_loaded_partner` fails on every
-  seed although every read is right.
 - In the large build, a run of more than 10 map check requests as close as
   APB allows can leave a request without a report of its own on a port,
   because each port counts at most 7 waiting requests, as the register
