@@ -84,7 +84,15 @@ module chw_txq_checker
     input logic                                 bypass_valid,
     input bank_t                                bypass_bank,
     input logic         [   MAX_BANKS-1:0]      cand_pre_mask,
-    input logic         [ QUEUE_DEPTH-1:0]      fill_onehot
+    input logic         [ QUEUE_DEPTH-1:0]      fill_onehot,
+    input logic                                 read_col_offer,
+    input pick_class_t                          read_col_class,
+    input logic                                 write_col_offer,
+    input pick_class_t                          write_col_class,
+    input logic                                 read_act_aged,
+    input logic                                 write_act_aged,
+    input logic                                 read_aged,
+    input logic                                 write_aged
 );
 
   default clocking @(posedge clk);
@@ -515,6 +523,48 @@ module chw_txq_checker
   assert property (bounded |->
       write_wait_q <= (write_relief_q || relief_now ? relief_bound : starve_bound));
 
+  // Turns between aged reads and aged writes. A tie between an aged read
+  // and an aged write, at the column pick or at the ACT, that one queue
+  // loses is not lost by it again until it has taken an aged request or has
+  // none left.
+  logic col_tie;
+  logic act_tie;
+  logic read_lost_col_q;
+  logic write_lost_col_q;
+  logic read_lost_act_q;
+  logic write_lost_act_q;
+
+  assign col_tie = read_col_offer && write_col_offer && read_col_class.aged &&
+      write_col_class.aged && read_col_class == write_col_class;
+  assign act_tie = read_act_valid && write_act_valid && read_act_aged && write_act_aged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_lost_col_q  <= 1'b0;
+      write_lost_col_q <= 1'b0;
+      read_lost_act_q  <= 1'b0;
+      write_lost_act_q <= 1'b0;
+    end else begin
+      if ((read_take && read_col_class.aged) || !read_aged) read_lost_col_q <= 1'b0;
+      else if (col_tie && write_take) read_lost_col_q <= 1'b1;
+      if ((write_take && write_col_class.aged) || !write_aged) write_lost_col_q <= 1'b0;
+      else if (col_tie && read_take) write_lost_col_q <= 1'b1;
+      if ((read_act_take && read_act_aged) || !read_aged) read_lost_act_q <= 1'b0;
+      else if (act_tie && write_act_take) read_lost_act_q <= 1'b1;
+      if ((write_act_take && write_act_aged) || !write_aged) write_lost_act_q <= 1'b0;
+      else if (act_tie && read_act_take) write_lost_act_q <= 1'b1;
+    end
+  end
+
+  a_aged_read_col_turn :
+  assert property (col_tie && write_take |-> !read_lost_col_q);
+  a_aged_write_col_turn :
+  assert property (col_tie && read_take |-> !write_lost_col_q);
+  a_aged_read_act_turn :
+  assert property (act_tie && write_act_take |-> !read_lost_act_q);
+  a_aged_write_act_turn :
+  assert property (act_tie && read_act_take |-> !write_lost_act_q);
+
   // A row grant of another source that is not a bank command (power-down or
   // self-refresh entry or exit) finds every bank closed and the queue
   // quiesced. The queue turns no event from such a grant.
@@ -610,5 +660,13 @@ bind chw_txq chw_txq_checker #(
     .bypass_valid         (bypass_valid),
     .bypass_bank          (axi_txq_rd_line.bank),
     .cand_pre_mask        (u_page.cand_pre_mask_q),
-    .fill_onehot          (fill_onehot_q)
+    .fill_onehot          (fill_onehot_q),
+    .read_col_offer       (read_col_offer),
+    .read_col_class       (read_col_class),
+    .write_col_offer      (write_col_offer),
+    .write_col_class      (write_col_class),
+    .read_act_aged        (read_act_aged),
+    .write_act_aged       (write_act_aged),
+    .read_aged            (read_starve_valid),
+    .write_aged           (write_starve_valid)
 );

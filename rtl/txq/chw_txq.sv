@@ -149,6 +149,7 @@ module chw_txq
 
   // Pick
   logic write_mode_q;
+  logic write_mode_next;
   logic bypass_valid;
   win_req_t bypass_req;
   logic pick_valid;
@@ -435,29 +436,31 @@ module chw_txq
   chw_txq_pick #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_high_wm  (sched_q.wr_high_wm),
-      .wr_low_wm   (sched_q.wr_low_wm),
-      .quiesce     (recfg_txq_quiesce),
-      .read_count  (read_count),
-      .write_count (write_count),
-      .read_aged   (read_starve_valid),
-      .write_mode_q(write_mode_q),
-      .read_valid  (read_col_offer),
-      .read_req    (read_col_req),
-      .read_class  (read_col_class),
-      .write_valid (write_col_offer),
-      .write_req   (write_col_req),
-      .write_class (write_col_class),
-      .bypass_valid(bypass_valid),
-      .bypass_req  (bypass_req),
-      .window_ready(window_ready),
-      .pick_valid  (pick_valid),
-      .pick_req    (pick_req),
-      .read_take   (read_take),
-      .write_take  (write_take),
-      .bypass_take (bypass_take)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_high_wm     (sched_q.wr_high_wm),
+      .wr_low_wm      (sched_q.wr_low_wm),
+      .quiesce        (recfg_txq_quiesce),
+      .read_count     (read_count),
+      .write_count    (write_count),
+      .read_aged      (read_starve_valid),
+      .write_aged     (write_starve_valid),
+      .write_mode_q   (write_mode_q),
+      .write_mode_next(write_mode_next),
+      .read_valid     (read_col_offer),
+      .read_req       (read_col_req),
+      .read_class     (read_col_class),
+      .write_valid    (write_col_offer),
+      .write_req      (write_col_req),
+      .write_class    (write_col_class),
+      .bypass_valid   (bypass_valid),
+      .bypass_req     (bypass_req),
+      .window_ready   (window_ready),
+      .pick_valid     (pick_valid),
+      .pick_req       (pick_req),
+      .read_take      (read_take),
+      .write_take     (write_take),
+      .bypass_take    (bypass_take)
   );
 
   chw_txq_window u_window (
@@ -515,7 +518,7 @@ module chw_txq
       .refresh_hold      (refresh_txq_bank_hold),
       .refresh_act_block (refresh_txq_act_block),
       .quiesce           (recfg_txq_quiesce),
-      .write_mode        (write_mode_q),
+      .write_mode_next   (write_mode_next),
       .read_act_valid    (read_act_valid),
       .read_act_bank     (read_act_bank),
       .read_act_row      (read_act_row),

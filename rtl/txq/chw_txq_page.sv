@@ -49,7 +49,7 @@ module chw_txq_page
     input  logic          [  MAX_BANKS-1:0] refresh_act_block,
     input  logic                            quiesce,
     // ACT offers of the queues
-    input  logic                            write_mode,
+    input  logic                            write_mode_next,
     input  logic                            read_act_valid,
     input  bank_t                           read_act_bank,
     input  row_t                            read_act_row,
@@ -149,6 +149,7 @@ module chw_txq_page
   logic [ACT_CASES-1:0] fresh_read;
   logic [ACT_CASES-1:0] fresh_write;
   logic keep;
+  logic write_wins_tie_q;
   logic act_granted;
   logic row_load;
   bank_t pre_start_q;
@@ -368,7 +369,7 @@ module chw_txq_page
       if (read_act_aged != write_act_aged) act_aged = 1'b1;
       else act_aged = read_act_aged;
       if (read_act_aged != write_act_aged) use_read = read_act_aged;
-      else use_read = !write_mode;
+      else use_read = !write_wins_tie_q;
     end else begin
       act_aged = read_offered ? read_act_aged : write_act_aged;
       use_read = read_offered;
@@ -455,6 +456,17 @@ module chw_txq_page
       row_class_q <= act_granted ? fresh_class[1] : fresh_class[0];
       cand_pre_mask_q <= act_granted ? fresh_pre_mask[1] : fresh_pre_mask[0];
     end
+  end
+
+  // Tie flag for the ACT offers, kept as the pick keeps its own. After an
+  // aged ACT of one queue is taken, the next tie goes to the other queue, so
+  // an aged read's ACT waits for at most one aged write's ACT. While neither
+  // queue holds an aged request, ties follow the batch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_wins_tie_q <= 1'b0;
+    else if (read_act_take && read_act_aged) write_wins_tie_q <= 1'b1;
+    else if (write_act_take && write_act_aged) write_wins_tie_q <= 1'b0;
+    else if (!read_starve_valid && !write_starve_valid) write_wins_tie_q <= write_mode_next;
   end
 
   // Rotation: the search for a bank to precharge starts after the last one

@@ -15,7 +15,9 @@ module chw_txq_pick
     input  logic        [COUNT_BITS-1:0] read_count,
     input  logic        [COUNT_BITS-1:0] write_count,
     input  logic                         read_aged,
+    input  logic                         write_aged,
     output logic                         write_mode_q,
+    output logic                         write_mode_next,
     // offers
     input  logic                         read_valid,
     input  win_req_t                     read_req,
@@ -36,15 +38,16 @@ module chw_txq_pick
 
   logic enable;
   logic prefer_write;
+  logic write_wins_tie_q;
   logic [QIDX_BITS:0] write_level;
 
   assign enable = window_ready && !quiesce;
 
-  // Higher class wins; a tie goes to the queue of the current batch
+  // Higher class wins, and a tie goes to the queue that the tie flag names
   always_comb begin
     if (read_valid && write_valid) begin
       if (read_class != write_class) prefer_write = (write_class > read_class);
-      else prefer_write = write_mode_q;
+      else prefer_write = write_wins_tie_q;
     end else begin
       prefer_write = write_valid;
     end
@@ -61,18 +64,32 @@ module chw_txq_pick
   assign write_level = (QIDX_BITS + 1)'(write_count);
 
   // Writes start at the high watermark or when no read waits, and stop at the
-  // low one. An aged read also ends a batch below the high watermark, so a
-  // steady write stream cannot hold reads off for more than the age cap.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_mode_q <= 1'b0;
-    end else if (!write_mode_q) begin
-      write_mode_q <= (wr_high_wm <= write_level && write_count != '0) ||
+  // low one. An aged read also ends a batch below the high watermark.
+  always_comb begin
+    if (!write_mode_q) begin
+      write_mode_next = (wr_high_wm <= write_level && write_count != '0) ||
           (read_count == '0 && write_count != '0);
     end else begin
-      write_mode_q <= !((write_level <= wr_low_wm && read_count != '0) ||
-                        (read_aged && write_level < wr_high_wm) || write_count == '0);
+      write_mode_next = !((write_level <= wr_low_wm && read_count != '0) ||
+                          (read_aged && write_level < wr_high_wm) || write_count == '0);
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_mode_q <= 1'b0;
+    else write_mode_q <= write_mode_next;
+  end
+
+  // Tie flag. Once a queue has taken an aged pick, the next tie goes to the
+  // other queue, so an aged read and an aged write alternate and neither can
+  // hold the other off while the batch lasts. While neither queue holds an
+  // aged request, ties follow the batch. The flag is a register because the
+  // class compare already sits on the path into the window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_wins_tie_q <= 1'b0;
+    else if (read_take && read_class.aged) write_wins_tie_q <= 1'b1;
+    else if (write_take && write_class.aged) write_wins_tie_q <= 1'b0;
+    else if (!read_aged && !write_aged) write_wins_tie_q <= write_mode_next;
   end
 
 endmodule

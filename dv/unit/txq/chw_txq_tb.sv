@@ -123,6 +123,7 @@ module chw_txq_tb #(
   bit col_grant_alternate;  // two bursts in even cycles, one in odd ones
   int last_col_grant_cycle;
   int row_grant_percent;
+  int act_period;  // the PC takes an ACT only every act_period cycles, 0 = always
   int banks_used;
   int rows_used;
   int cols_used;
@@ -763,8 +764,8 @@ module chw_txq_tb #(
   // bit for a grant one cycle later, ACT and column bits for two cycles later
   task automatic update_ready();
     timer_ready = '0;
-    timer_ready.pc_act = 1'b1;
-    timer_ready.pc_act_next = 1'b1;
+    timer_ready.pc_act = act_period == 0 || (cycle + 2) % act_period == 0;
+    timer_ready.pc_act_next = timer_ready.pc_act;
     for (int b = 0; b < NUM_BANKS; b++) begin
       timer_ready.act[b] = !bank_open[b] && cycle + 2 >= bank_close_cycle[b] + MODEL_RP;
       timer_ready.pre[b] = bank_open[b] && cycle + 1 >= bank_act_cycle[b] + MODEL_RAS;
@@ -1144,6 +1145,75 @@ module chw_txq_tb #(
     fixed_line_valid = 1'b0;
     act_block[blocked_bank] = 1'b0;
     col_grant_percent = 100;
+    wait_drained();
+  endtask
+
+  // One aged read beside a stream of aged writes that keeps the write queue
+  // at or above its high watermark. Slow column grants age the writes. In
+  // the column case the writes and the read hit open rows of their own
+  // banks. In the ACT case the writes go to random rows of the other banks
+  // of the read's SID and the read needs an ACT. Aged reads and aged writes
+  // take turns at the pick and at the ACT, so after the age cap the read
+  // waits for at most one write's ACT, the window and one write's pick. The
+  // limit of 400 cycles past the age cap is several times what the grant
+  // model's random delays take for that.
+  task automatic aged_read_beside_writes(bit needs_act);
+    int read_bank = 3;
+    int limit;
+    int index;
+    int start;
+    int stream_cycles = 3000;
+    int fill_cycles = 300;
+    int level_low = 0;
+    col_grant_percent = 100;
+    row_grant_percent = 100;
+    cfg_sched.age_cap = 8'd64;
+    if (!needs_act) open_row(read_bank, 1);
+    for (int bank = 8; bank < BANKS_PER_SID; bank++) open_row(bank, 2);
+    limit = int'(cfg_sched.age_cap) + 400;
+
+    // In the ACT case the PC takes an ACT every eighth cycle, as under tFAW,
+    // so both queues have an ACT offer waiting whenever one can go
+    col_grant_percent = 30;
+    if (needs_act) act_period = 8;
+    traffic_on = 1'b0;
+    index = -1;
+    start = cycle;
+    for (int n = 0; n < fill_cycles + stream_cycles; n++) begin
+      directed_write = 1'b1;
+      if (needs_act) begin
+        int bank = $urandom_range(14);
+        directed_write_line =
+            make_line(bank + (bank >= read_bank), 10 + $urandom_range(3), $urandom_range(15));
+      end else begin
+        directed_write_line = make_line(8 + $urandom_range(7), 2, $urandom_range(15));
+      end
+      directed_write_strb = '1;
+      if (n == fill_cycles) begin
+        index = reads.size();
+        start = cycle;
+        directed_read = 1'b1;
+        directed_read_line = make_line(read_bank, needs_act ? 7 : 1, 5);
+      end
+      run_cycles(1);
+      if (n == fill_cycles && reads.size() == index) fail("aged read not inserted");
+      if (n > fill_cycles && int'(dut.u_wrq.count) < int'(cfg_sched.wr_high_wm)) level_low++;
+      if (index >= 0 && index < reads.size() && reads[index].done) break;
+    end
+    if (index < 0 || index >= reads.size() || !reads[index].done) begin
+      fail($sformatf("aged read not served in %0d cycles beside the write stream", cycle - start));
+    end else if (reads[index].done_cycle - reads[index].cycle > limit) begin
+      fail($sformatf(
+           "aged read served %0d cycles after insert, limit %0d",
+           reads[index].done_cycle - reads[index].cycle,
+           limit
+           ));
+    end else begin
+      $display("aged read served %0d cycles after insert, write queue below WR_HIGH in %0d cycles",
+               reads[index].done_cycle - reads[index].cycle, level_low);
+    end
+    col_grant_percent = 100;
+    act_period = 0;
     wait_drained();
   endtask
 
@@ -1599,6 +1669,7 @@ module chw_txq_tb #(
     col_grant_alternate = 1'b0;
     last_col_grant_cycle = -10;
     row_grant_percent = 50;
+    act_period = 0;
     banks_used = 6;
     rows_used = 3;
     cols_used = 4;
@@ -1700,6 +1771,8 @@ module chw_txq_tb #(
       "offer_cadence": scenario_offer_cadence();
       "window_order": scenario_window_order();
       "window_partner": scenario_window_partner();
+      "aged_read_col": aged_read_beside_writes(1'b0);
+      "aged_read_act": aged_read_beside_writes(1'b1);
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
