@@ -256,7 +256,7 @@ because an offer held while the window was full would go in later with a stale
 bank-group preference, which costs sequential reads about five points of
 data-bus use in the small build. An offer that the window could take but that
 lost to the other queue's offer is left out of the next choice, as a taken one
-is, and the batch rules below decide how long it can lose in this way. An
+is, and the tie rules below decide how long it can lose in this way. An
 ACT offer that is neither taken nor dropped stays in its register, also while
 its bank is not ready yet, unless a ready or an aged one comes up, because ACT
 offers wait for the bank timers rather than for the window.
@@ -379,9 +379,19 @@ age counter holds, goes first in its queue regardless. Writes start when the
 write queue reaches its high watermark or no read is eligible, and stop at the
 low watermark. A request past the age cap stays eligible outside its batch, and
 so does a write that a read waits for. An aged read also ends a write batch
-below the high watermark. Between two aged offers the batch wins, so while
-writes keep the write queue at or above its high watermark an aged read waits
-for as long as they do.
+below the high watermark.
+
+Between the column offers of the two queues the higher class wins. A tie
+between an aged read and an aged write goes to the queue that did not take
+the last aged request, so aged reads and aged writes take turns whatever the
+batch and the watermarks. A tie between two young offers goes to the current
+batch. The turn is kept in a flag register that is updated from the takes,
+so the select adds nothing after the class compare. The ACT offers of the
+two queues are chosen in the same way, with a flag of their own: an aged
+offer goes ahead of a young one, two aged offers take turns, and two young
+ones follow the batch. For example, a read that ages beside a steady stream
+of aged writes at the high watermark waits for at most one write's ACT and
+then for at most one write's pick.
 
 The window holds four requests and offers up to two bursts per cycle from two
 candidate registers, so the two bursts of a line can be interleaved with
@@ -397,9 +407,10 @@ two SIDs and the window was full of bursts 4 CK apart.
 
 The row command is chosen by class, highest first: PRE of a bank that refresh
 holds, PRE for an aged request of another row, ACT for an aged request, ACT for
-the oldest request, PRE on a known conflict, and PRE after the idle time. Among
-several banks of one PRE class the search starts after the bank that was
-precharged last, so the banks are served in rotation.
+the oldest request, PRE on a known conflict, and PRE after the idle time. The
+choice between the two queues' ACT offers is described above. Among several
+banks of one PRE class the search starts after the bank that was precharged
+last, so the banks are served in rotation.
 
 The page policy is open page. A row is closed when a queued request needs
 another row of that bank and none hits the open one, when refresh or
@@ -526,6 +537,22 @@ requests, in REFab mode and in REFpb mode, which refreshes as REFab mode does
 at such a tREFI. The large build at tREFI 1,500 CK is such a case (3 x R is
 2,619 CK there). W_REFI also covers REFab urgency in REFab mode and the REFab
 of the REFpb fallback, which take the place of a round in R.
+
+W and W_REFI hold while the other queue is empty. Beside requests of the other
+queue, aged reads and aged writes take turns at the pick and at the ACT, so
+once a line is aged at most Q lines of its own queue and Q lines of the other
+queue go before it, and the bus may turn around between every two of them. A
+read or write line then waits at most::
+
+   AGE_CAP + ceil(2 x Q x (tCCDL + T) / 3) + W_REFI
+
+cycles from its insert to its pick, at any level of the write queue and
+however long requests of the other kind keep coming, under the conditions of
+W otherwise. With the standard set and AGE_CAP 64 that is
+64 + ceil(64 x 22 / 3) + 734 = 1,268 cycles in the small build and
+64 + ceil(128 x 22 / 3) + 3,139 = 4,142 cycles in the large one. The queue's
+checker asserts the turns: a queue that loses a tie between two aged offers
+does not lose the next one before it has taken an aged request.
 
 RAA relief, described under `Refresh and refresh management`_, adds one
 relief to the wait. A relief lets the last row opened take its column
@@ -1169,9 +1196,7 @@ a queued request is picked within
 cycles of its insert. With the standard set at tREFI 5,571 CK that is
 64 + 64 x 734 = 47,040 cycles in the small build and 64 + 128 x 3,139 =
 401,856 cycles in the large one. Every tREFI of at least *L* thus has a bound
-in both modes. Neither bound covers a read while new writes keep the write
-queue at or above its high watermark, where the batch rule of the pick
-(`Command pipeline`_) lets the writes go first.
+in both modes.
 
 Software must keep tREFI at or above *L*, and the registers do not check it.
 Below *L* refresh runs by the same rules, but neither the limits nor the
