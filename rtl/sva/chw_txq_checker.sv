@@ -38,6 +38,8 @@ module chw_txq_checker
     input win_req_t                             pick_req,
     input logic         [WINDOW_DEPTH-1:0]      slot_valid,
     input win_req_t     [WINDOW_DEPTH-1:0]      slot_req,
+    input logic         [WINDOW_DEPTH-1:0]      slot_offered,
+    input logic         [WINDOW_DEPTH-1:0]      slot_blocked,
     input logic         [   MAX_BANKS-1:0]      bank_open,
     input logic         [ QUEUE_DEPTH-1:0]      read_valid,
     input logic         [  COUNT_BITS-1:0]      read_count,
@@ -293,9 +295,8 @@ module chw_txq_checker
   end
 
   // A register that loads a request while the other one keeps its own
-  // loads only a request that can follow it 2 CK later. The packer grants
-  // the first register first when two bursts cannot pair, so a younger
-  // request loaded beside an older one could pass it for good. The load
+  // loads only a request that can follow it 2 CK later, or the oldest
+  // waiting slot once that has been passed SLOT_PASS_LIMIT times. The load
   // was decided in the previous cycle, so it is judged by that cycle's
   // BG_AWARE, which may be written under traffic.
   logic [CAND_PORTS-1:0] cand_busy_q;
@@ -331,9 +332,102 @@ module chw_txq_checker
     end
   end
 
+  // Pick order of the window slots, kept here from the valid bits, because
+  // a slot becomes valid only at its pick and one slot is picked per cycle
+  localparam int SLOT_PASS_LIMIT = WINDOW_DEPTH - 1;
+  localparam int CAND_PASS_LIMIT = 2;
+  logic [WINDOW_DEPTH-1:0] slot_valid_q;
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] slot_before;  // [s][t]: s picked before t
+  logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] slot_before_q;
+  logic [WINDOW_DEPTH-1:0] slot_waiting;
+  logic [WINDOW_DEPTH-1:0] slot_oldest;
+  logic [WINDOW_DEPTH-1:0] slot_oldest_q;
+  logic [WINDOW_DEPTH-1:0] slot_due;
+  logic slot_due_q;
+  logic [WINDOW_DEPTH-1:0] slot_loaded;
+  int slot_passes[WINDOW_DEPTH];
+  int slot_passes_q[WINDOW_DEPTH];
+  int cand_passes[CAND_PORTS];
+  int cand_passes_q[CAND_PORTS];
+
+  always_comb begin
+    for (int s = 0; s < WINDOW_DEPTH; s++) begin
+      for (int t = 0; t < WINDOW_DEPTH; t++) begin
+        slot_before[s][t] = slot_before_q[s][t];
+        if (slot_valid[t] && !slot_valid_q[t]) slot_before[s][t] = slot_valid[s] && s != t;
+        if (slot_valid[s] && !slot_valid_q[s]) slot_before[s][t] = 1'b0;
+      end
+    end
+    slot_waiting = slot_valid & ~slot_offered & ~slot_blocked;
+    for (int s = 0; s < WINDOW_DEPTH; s++) begin
+      slot_oldest[s] = slot_waiting[s];
+      for (int t = 0; t < WINDOW_DEPTH; t++) begin
+        if (slot_waiting[t] && slot_before[t][s]) slot_oldest[s] = 1'b0;
+      end
+    end
+
+    // Loads seen now were decided in the previous cycle
+    slot_loaded = '0;
+    for (int k = 0; k < CAND_PORTS; k++) begin
+      if (cand_loaded[k]) slot_loaded[col_cand[k].win_slot] = 1'b1;
+    end
+    for (int s = 0; s < WINDOW_DEPTH; s++) begin
+      slot_passes[s] = (slot_valid[s] && !slot_valid_q[s]) ? 0 : slot_passes_q[s];
+      for (int k = 0; k < CAND_PORTS; k++) begin
+        if (slot_oldest_q[s] && !slot_loaded[s] && cand_loaded[k]) slot_passes[s]++;
+      end
+      slot_due[s] = slot_waiting[s] && slot_passes[s] >= SLOT_PASS_LIMIT;
+    end
+
+    for (int k = 0; k < CAND_PORTS; k++) begin
+      cand_passes[k] = (cand_loaded[k] || !col_cand[k].valid) ? 0 : cand_passes_q[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q  <= '0;
+      slot_before_q <= '0;
+      slot_oldest_q <= '0;
+      slot_due_q    <= 1'b0;
+      for (int s = 0; s < WINDOW_DEPTH; s++) slot_passes_q[s] <= 0;
+      for (int k = 0; k < CAND_PORTS; k++) cand_passes_q[k] <= 0;
+    end else begin
+      slot_valid_q  <= slot_valid;
+      slot_before_q <= slot_before;
+      slot_oldest_q <= slot_oldest;
+      slot_due_q    <= |slot_due;
+      for (int s = 0; s < WINDOW_DEPTH; s++) slot_passes_q[s] <= slot_passes[s];
+      for (int k = 0; k < CAND_PORTS; k++) begin
+        cand_passes_q[k] <= cand_passes[k] + int'(col_cand[k].valid && !col_grant[k] &&
+                                                  col_cand[1-k].valid && col_grant[1-k] &&
+                                                  col_cand[1-k].last);
+      end
+    end
+  end
+
   for (genvar k = 0; k < CAND_PORTS; k++) begin : g_cand_partner
     a_cand_loaded_partner :
-    assert property (cand_loaded[k] && cand_busy_q[k] |-> cand_follows[k]);
+    assert property (cand_loaded[k] && cand_busy_q[k] |->
+        cand_follows[k] || (slot_due_q && slot_oldest_q[col_cand[k].win_slot]));
+    // Once a waiting slot is due, a register beside a busy one loads
+    // only the oldest waiting slot
+    a_cand_loaded_due :
+    assert property (cand_loaded[k] && cand_busy_q[k] && slot_due_q |->
+        slot_oldest_q[col_cand[k].win_slot]);
+    // The other register finishes at most CAND_PASS_LIMIT requests while a
+    // request waits in this one without a grant
+    a_cand_passed :
+    assert property (cand_passes[k] <= CAND_PASS_LIMIT);
+  end
+
+  // The oldest waiting slot is passed by at most SLOT_PASS_LIMIT loads, and
+  // once a slot is due no load leaves the oldest waiting slot behind
+  a_due_takes_oldest :
+  assert property (slot_due_q && |cand_loaded |-> |(slot_loaded & slot_oldest_q));
+  for (genvar s = 0; s < WINDOW_DEPTH; s++) begin : g_slot_passed
+    a_oldest_slot_passed :
+    assert property (slot_passes[s] <= SLOT_PASS_LIMIT);
   end
 
   // Window contents
@@ -569,6 +663,8 @@ bind chw_txq chw_txq_checker #(
     .pick_req             (pick_req),
     .slot_valid           (u_window.slot_valid_q),
     .slot_req             (u_window.slot_req_q),
+    .slot_offered         (u_window.slot_offered_q),
+    .slot_blocked         (u_window.slot_blocked_q),
     .bank_open            (u_bank.bank_open_q),
     .read_valid           (u_rdq.valid_q),
     .read_count           (u_rdq.count),

@@ -3,14 +3,14 @@
 // Picked requests wait in WINDOW_DEPTH slots, and two candidate registers
 // offer one burst each to the command packer. A candidate register keeps one
 // request from its first burst to its last, so the bursts of a request go out
-// in order and auto-precharge rides only on the last one. A free register
-// takes the oldest waiting slot, preferring a bank group other than the one
-// the other register is serving in the same SID, or the request picked in this
-// cycle unless that is a write of one burst. Bursts of one SID and two bank
-// groups can follow each other every 2 CK, while a change of SID waits tCCDR.
-// A request of a line that an older slot still holds waits in its slot until
-// that slot's last burst is granted, so the requests of one line are issued
-// whole and in pick order.
+// in order and auto-precharge rides only on the last one. Two free registers
+// take the oldest waiting slot and its best partner, and a register that
+// frees beside a busy one takes only a request that can follow the busy one
+// 2 CK later. Pass counts on the waiting slots and on the registers keep
+// either kind of load from passing a request without bound. A request of a
+// line that an older slot still holds waits in its slot until that slot's
+// last burst is granted, so the requests of one line are issued whole and in
+// pick order.
 module chw_txq_window
   import chw_pkg::*;
   import chw_txq_pkg::*;
@@ -86,10 +86,35 @@ module chw_txq_window
   logic [WINDOW_DEPTH-1:0] second;
   logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] preferred;
   logic [MAX_SID_BITS-1:0] last_sid_q;
-  logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] cand_other_group;
-  logic [CAND_PORTS-1:0] pick_other_group;
+  logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] follows_other;
+  logic [CAND_PORTS-1:0] pick_follows_other;
   logic [WINDOW_DEPTH-1:0] pick_follows_slot;
   logic [BG_BITS-1:0] pick_group;
+
+  // Pass counts. A waiting slot counts the loads of other requests while it
+  // is the oldest waiting slot, and a register counts the requests that the
+  // other register finishes while its own gets no grant.
+  localparam int PASS_BITS = $clog2(WINDOW_DEPTH);
+  localparam int SLOT_PASS_LIMIT = WINDOW_DEPTH - 1;
+  localparam int CAND_PASS_LIMIT = 2;
+  logic [WINDOW_DEPTH-1:0][PASS_BITS-1:0] slot_passes_q;
+  logic [WINDOW_DEPTH-1:0][PASS_BITS-1:0] slot_passes_d;
+  logic [WINDOW_DEPTH-1:0] slot_due_q;
+  logic oldest_due;
+  logic [CAND_PORTS-1:0][1:0] cand_passes_q;
+  logic [CAND_PORTS-1:0][1:0] cand_passes_d;
+  logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] load_request;
+  logic [GRANT_COMBOS-1:0] combo_pass;
+  logic [GRANT_COMBOS-1:0][CAND_PORTS-1:0][1:0] combo_cand_passes;
+
+  // A burst can follow another 2 CK later only in the same SID and, with
+  // BG_AWARE, in another bank group
+  function automatic logic can_follow(input logic [MAX_SID_BITS-1:0] sid,
+                                      input logic [BG_BITS-1:0] group,
+                                      input logic [MAX_SID_BITS-1:0] lead_sid,
+                                      input logic [BG_BITS-1:0] lead_group, input logic aware);
+    return (sid == lead_sid) && (!aware || group != lead_group);
+  endfunction
 
   // Candidate for one burst of a request
   function automatic col_cand_t make_cand(input req_kind_e kind, input bank_t bank,
@@ -139,14 +164,14 @@ module chw_txq_window
 
   assign pick_ready = !(&slot_valid_q);
 
-  // Waiting slot choices: oldest, second oldest in the same SID and another
-  // bank group if possible, and for each register the oldest that can follow
-  // the other register's request. The second choice is made for every slot
-  // that could be the oldest and then selected, so it does not wait for the
-  // first arbiter.
+  // Waiting slot choices: oldest, the oldest that can follow it if there is
+  // one, and for each register the oldest that can follow the other
+  // register's request. The second choice is made for every slot that could
+  // be the oldest and then selected, so it does not wait for the first
+  // arbiter. Once a waiting slot has been passed SLOT_PASS_LIMIT times, each
+  // register takes the oldest waiting slot, whether or not it can follow.
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] second_if;
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] second_if_grant;
-  logic [  CAND_PORTS-1:0][WINDOW_DEPTH-1:0] preferred_request;
 
   always_comb begin
     for (int h = 0; h < WINDOW_DEPTH; h++) begin
@@ -154,18 +179,18 @@ module chw_txq_window
       logic [WINDOW_DEPTH-1:0] partners;
       for (int s = 0; s < WINDOW_DEPTH; s++) begin
         others[s] = waiting[s] && (s != h);
-        partners[s] = (slot_sid[s] == slot_sid[h]) &&
-            (!bg_aware || slot_group_q[s] != slot_group_q[h]);
+        partners[s] =
+            can_follow(slot_sid[s], slot_group_q[s], slot_sid[h], slot_group_q[h], bg_aware);
       end
       second_if[h] = (|(others & partners)) ? (others & partners) : others;
     end
+    oldest_due = |(waiting & slot_due_q);
     for (int k = 0; k < CAND_PORTS; k++) begin
       for (int s = 0; s < WINDOW_DEPTH; s++) begin
-        cand_other_group[k][s] = !cand_q[1-k].valid ||
-            ((slot_sid[s] == cand_sid[1-k]) && (!bg_aware || slot_group_q[s] != cand_group[1-k]));
+        follows_other[k][s] =
+            can_follow(slot_sid[s], slot_group_q[s], cand_sid[1-k], cand_group[1-k], bg_aware);
       end
-      if (|(waiting & cand_other_group[k])) preferred_request[k] = waiting & cand_other_group[k];
-      else preferred_request[k] = waiting;
+      load_request[k] = oldest_due ? waiting : waiting & follows_other[k];
     end
   end
 
@@ -203,7 +228,7 @@ module chw_txq_window
       .rst_n       (rst_n),
       .insert_valid(pick_fire),
       .insert_index(free_slot),
-      .request     (preferred_request),
+      .request     (load_request),
       .rank        ('0),
       .grant       (preferred)
   );
@@ -228,11 +253,11 @@ module chw_txq_window
     // the result, so the compare does not wait for the candidate's slot read
     pick_group = bank_group(pick_req.line.bank[BA_BITS-1:0], bg_sel);
     for (int s = 0; s < WINDOW_DEPTH; s++) begin
-      pick_follows_slot[s] = (pick_req.line.bank[BANK_BITS-1:BA_BITS] == slot_sid[s]) &&
-          (!bg_aware || pick_group != slot_group_q[s]);
+      pick_follows_slot[s] = can_follow(pick_req.line.bank[BANK_BITS-1:BA_BITS], pick_group,
+                                        slot_sid[s], slot_group_q[s], bg_aware);
     end
     for (int k = 0; k < CAND_PORTS; k++) begin
-      pick_other_group[k] = !cand_q[1-k].valid || pick_follows_slot[cand_q[1-k].win_slot];
+      pick_follows_other[k] = pick_follows_slot[cand_q[1-k].win_slot];
     end
     pick_first_half = !pick_req.bursts[0];
     pick_single = (pick_req.bursts != 2'b11);
@@ -299,15 +324,24 @@ module chw_txq_window
       logic [CAND_PORTS-1:0] load_slot;
       logic [CAND_PORTS-1:0][WINDOW_DEPTH-1:0] load_onehot;
       logic [CAND_PORTS-1:0] load_pick;
+      logic [CAND_PORTS-1:0] held;
 
       for (int k = 0; k < CAND_PORTS; k++) begin
         done[k] = cand_q[k].valid && g[k] && cand_q[k].last;
         need[k] = !cand_q[k].valid || done[k];
       end
 
-      load_slot   = '0;
-      load_onehot = '0;
-      load_pick   = '0;
+      for (int k = 0; k < CAND_PORTS; k++) begin
+        combo_cand_passes[g][k] = cand_passes_q[k];
+        if (need[k]) combo_cand_passes[g][k] = '0;
+        else if (!g[k] && done[1-k]) combo_cand_passes[g][k] = cand_passes_q[k] + 2'd1;
+        held[k] = (combo_cand_passes[g][k] == 2'(CAND_PASS_LIMIT));
+      end
+
+      load_slot     = '0;
+      load_onehot   = '0;
+      load_pick     = '0;
+      combo_pass[g] = 1'b0;
       if (need[0] && need[1]) begin
         load_slot[0]   = |oldest;
         load_onehot[0] = oldest;
@@ -318,14 +352,17 @@ module chw_txq_window
       end else begin
         // Beside a busy register only a request that can follow it 2 CK later
         // is loaded, also from the pick. Another one would not issue any
-        // sooner and would block the register for a better partner. The
-        // packer grants the first register first when the two cannot pair,
-        // so a younger request there could also pass the older one for good.
+        // sooner and would block the register for a better partner. A
+        // register stays empty beside one that it has passed
+        // CAND_PASS_LIMIT times, because the packer grants whichever burst
+        // is legal and a steady partner could otherwise keep the other
+        // request waiting.
         for (int k = 0; k < CAND_PORTS; k++) begin
-          if (need[k]) begin
-            load_slot[k]   = |(waiting & cand_other_group[k]);
+          if (need[k] && !held[1-k]) begin
+            load_slot[k]   = |load_request[k];
             load_onehot[k] = preferred[k];
-            load_pick[k]   = !(|waiting) && pick_direct && pick_other_group[k];
+            load_pick[k]   = !(|waiting) && pick_direct && pick_follows_other[k];
+            combo_pass[g]  = |load_request[k] && !(|(preferred[k] & oldest));
           end
         end
       end
@@ -372,6 +409,12 @@ module chw_txq_window
     slot_valid_d = combo_valid[cand_grant];
     slot_offered_d = combo_offered[cand_grant];
     cand_d = combo_cand[cand_grant];
+    cand_passes_d = combo_cand_passes[cand_grant];
+    for (int s = 0; s < WINDOW_DEPTH; s++) begin
+      slot_passes_d[s] = slot_passes_q[s];
+      if (pick_fire && free_slot == win_t'(s)) slot_passes_d[s] = '0;
+      else if (oldest[s] && combo_pass[cand_grant]) slot_passes_d[s] = slot_passes_q[s] + 1'b1;
+    end
   end
 
   // Older slots of the same line, dropped as their last bursts are granted
@@ -387,6 +430,9 @@ module chw_txq_window
       slot_after_q <= '0;
       slot_blocked_q <= '0;
       cand_q <= '0;
+      slot_passes_q <= '0;
+      slot_due_q <= '0;
+      cand_passes_q <= '0;
       stage_valid_q <= 1'b0;
       stage_slot_q <= '0;
       stage_row_q <= '0;
@@ -400,6 +446,11 @@ module chw_txq_window
       slot_after_q <= slot_after_d;
       for (int s = 0; s < WINDOW_DEPTH; s++) slot_blocked_q[s] <= |slot_after_d[s];
       cand_q <= cand_d;
+      slot_passes_q <= slot_passes_d;
+      for (int s = 0; s < WINDOW_DEPTH; s++) begin
+        slot_due_q[s] <= (slot_passes_d[s] == PASS_BITS'(SLOT_PASS_LIMIT));
+      end
+      cand_passes_q <= cand_passes_d;
       stage_valid_q <= pick_fire && (pick_req.kind == KIND_WRITE);
       if (pick_fire) begin
         stage_slot_q <= free_slot;

@@ -122,6 +122,8 @@ module chw_txq_tb #(
   bit col_grant_serial;
   bit col_grant_alternate;  // two bursts in even cycles, one in odd ones
   int last_col_grant_cycle;
+  int col_turnaround;  // cycles from a WR grant to the first RD grant
+  int last_write_grant_cycle;
   int row_grant_percent;
   int banks_used;
   int rows_used;
@@ -533,11 +535,13 @@ module chw_txq_tb #(
       end
       if (col_grant_serial && (grant != '0 || last_col_grant_cycle == cycle - 1)) legal = 1'b0;
       if (col_grant_alternate && cycle % 2 == 1 && grant != '0) legal = 1'b0;
+      if (c.req.cmd == COL_RD && cycle < last_write_grant_cycle + col_turnaround) legal = 1'b0;
       if (legal && cycle >= bank_act_cycle[line.bank] + MODEL_RCD && col_phase(k) && $urandom_range(
               99
           ) < col_grant_percent) begin
         grant[k] = 1'b1;
         last_col_grant_cycle = cycle;
+        if (c.req.cmd == COL_WR) last_write_grant_cycle = cycle;
         next.col[k].valid = 1'b1;
         next.col[k].req = c.req;
         next.col[k].tag = c.tag;
@@ -1540,6 +1544,52 @@ module chw_txq_tb #(
     col_grant_serial = 1'b0;
   endtask
 
+  // A steady stream of row-hit writes to three banks and one read of another
+  // bank among them. The grant model keeps a RD at least +turnaround cycles
+  // (default 6) behind the last WR, as tWTR does, so the read gets its turn
+  // only if the window stops loading writes beside it. With WR_HIGH 1 the
+  // write batch lasts as long as the stream, and the read must be served
+  // while the writes keep coming.
+  task automatic scenario_read_beside_writes();
+    int write_banks[3] = '{8, 10, 15};
+    int read_bank = 1;
+    col_turnaround = 6;
+    void'($value$plusargs("turnaround=%d", col_turnaround));
+    col_grant_percent = 100;
+    row_grant_percent = 100;
+    cfg_sched.age_cap = 8'd16;
+    cfg_sched.wr_high_wm = 1;
+    cfg_sched.wr_low_wm = 0;
+    for (int b = 0; b < 3; b++) open_row(write_banks[b], 2);
+    traffic_on = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      int index = -1;
+      int start = 0;
+      for (int n = 0; n < 3000 && (index < 0 || !reads[index].done); n++) begin
+        if (n == 300) begin
+          index = reads.size();
+          start = cycle;
+          step_with_read(make_line(read_bank, 5 + round, round));
+        end else begin
+          if (n % 2 == 0) begin
+            directed_write = 1'b1;
+            directed_write_line = make_line(write_banks[$urandom_range(2)], 2, $urandom_range(15));
+            directed_write_strb = '1;
+          end
+          run_cycles(1);
+        end
+      end
+      if (!reads[index].done) begin
+        fail($sformatf("read beside writes held off for %0d cycles (round %0d)", cycle - start,
+                       round));
+      end else begin
+        $display("round %0d: read beside writes done %0d cycles after insert", round,
+                 reads[index].done_cycle - start);
+      end
+      wait_drained();
+    end
+  endtask
+
   // Random traffic while SCHED0.BG_AWARE is written every few cycles, as
   // firmware may do under traffic. A load decided under one setting shows in
   // the candidate registers in the cycle the next one takes effect.
@@ -1616,6 +1666,8 @@ module chw_txq_tb #(
     col_grant_serial = 1'b0;
     col_grant_alternate = 1'b0;
     last_col_grant_cycle = -10;
+    col_turnaround = 0;
+    last_write_grant_cycle = -100;
     row_grant_percent = 50;
     banks_used = 6;
     rows_used = 3;
@@ -1718,6 +1770,7 @@ module chw_txq_tb #(
       "offer_cadence": scenario_offer_cadence();
       "window_order": scenario_window_order();
       "window_partner": scenario_window_partner();
+      "read_beside_writes": scenario_read_beside_writes();
       "bg_aware_toggle": begin
         banks_used = 8;
         col_grant_percent = 80;
