@@ -385,15 +385,36 @@ for as long as they do.
 
 The window holds four requests and offers up to two bursts per cycle from two
 candidate registers, so the two bursts of a line can be interleaved with
-another line. Two bursts of one PC can go 2 CK apart only if they are in one
-SID and in two bank groups, because tCCDL is 4 CK and tCCDR is 3 CK. A
-register that frees up beside a busy one therefore loads only such a partner
-and otherwise stays empty, which costs nothing, since any other request would
-wait as long. The rule also covers a pick loaded straight into the register.
-The packer grants the first register first when the two bursts cannot pair, so
-a younger request there would keep passing the older one. In the large build
+another line. When both registers are free they take the oldest waiting line
+and the oldest line that can follow it, or the next oldest if none can. Two
+bursts of one PC can go 2 CK apart only if they are in one SID and in two bank
+groups, because tCCDL is 4 CK and tCCDR is 3 CK. A register that frees up
+beside a busy one therefore loads only such a partner, from a slot or straight
+from the pick, and otherwise stays empty. Any other request would mostly wait
+as long and would block the register for a better partner. In the large build
 random reads spread over four SIDs, and without this rule most pairs were in
 two SIDs and the window was full of bursts 4 CK apart.
+
+Partners can keep coming, so two pass counts bound what the rule can hold
+back:
+
+* A waiting line counts the lines loaded while it is the oldest waiting line.
+  Once a waiting line has been passed WINDOW_DEPTH - 1 (3) times, every
+  register that frees up loads the oldest waiting line, partner or not. The
+  oldest waiting line is therefore passed at most WINDOW_DEPTH - 1 times.
+* A candidate register counts the requests that the other register finishes
+  while its own request gets no grant in that cycle. The packer grants any
+  burst that is legal, so a read beside a stream of writes would otherwise
+  wait out tWTR behind every one of them. At the second such pass the other
+  register stays empty until the waiting request has had its last burst, so
+  a request in a candidate register is passed at most twice and then waits
+  only for its own timing.
+
+For example, a read in register 0 beside a write stream in register 1 sees two
+writes finish. Register 1 then stays empty, the read goes out once tWTR has
+passed after the last write, and the writes resume. In the large build a read
+of SID 1 among row hits of SID 0 that keep both registers busy is loaded after
+at most three lines of SID 0.
 
 The row command is chosen by class, highest first: PRE of a bank that refresh
 holds, PRE for an aged request of another row, ACT for an aged request, ACT for
