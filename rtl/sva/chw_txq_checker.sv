@@ -34,6 +34,11 @@ module chw_txq_checker
     input logic         [   MAX_BANKS-1:0]      act_block,
     input logic                                 quiesce,
     input logic                                 idle,
+    input logic         [ QUEUE_DEPTH-1:0]      read_bank_zero,
+    input logic         [ QUEUE_DEPTH-1:0]      write_bank_zero,
+    input logic         [ QUEUE_DEPTH-1:0]      read_marked,
+    input logic         [ QUEUE_DEPTH-1:0]      write_marked,
+    input logic                                 bank_wait,
     input logic                                 pick_valid,
     input win_req_t                             pick_req,
     input logic         [WINDOW_DEPTH-1:0]      slot_valid,
@@ -528,6 +533,32 @@ module chw_txq_checker
   a_idle_empty :
   assert property (idle |-> slot_valid == '0 && !col_cand[0].valid && !col_cand[1].valid);
 
+  // Marks of bank 0 requests for training. A mark sits only on a queued
+  // request to bank 0 and appears only under a hold, and the training wait
+  // follows the marks a cycle later.
+  logic [QUEUE_DEPTH-1:0] read_zero_before;
+  logic [QUEUE_DEPTH-1:0] write_zero_before;
+  logic [QUEUE_DEPTH-1:0] read_marked_before;
+  logic [QUEUE_DEPTH-1:0] write_marked_before;
+  logic quiesce_before;
+
+  always_ff @(posedge clk) begin
+    read_zero_before <= read_bank_zero;
+    write_zero_before <= write_bank_zero;
+    read_marked_before <= read_marked;
+    write_marked_before <= write_marked;
+    quiesce_before <= quiesce;
+  end
+
+  a_mark_bank_zero :
+  assert property ((read_marked & ~read_zero_before) == '0 &&
+      (write_marked & ~write_zero_before) == '0);
+  a_mark_under_hold :
+  assert property ((read_marked & ~read_marked_before) != '0 ||
+      (write_marked & ~write_marked_before) != '0 |-> quiesce_before);
+  a_bank_wait_marks :
+  assert property (bank_wait == (read_marked_before != '0 || write_marked_before != '0));
+
 endmodule
 
 bind chw_txq chw_txq_checker #(
@@ -560,6 +591,11 @@ bind chw_txq chw_txq_checker #(
     .act_block            (refresh_txq_act_block),
     .quiesce              (recfg_txq_quiesce),
     .idle                 (txq_recfg_idle),
+    .read_bank_zero       (read_bank_zero),
+    .write_bank_zero      (write_bank_zero),
+    .read_marked          (read_marked_q),
+    .write_marked         (write_marked_q),
+    .bank_wait            (txq_train_bank_wait),
     .pick_valid           (pick_valid),
     .pick_req             (pick_req),
     .slot_valid           (u_window.slot_valid_q),

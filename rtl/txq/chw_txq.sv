@@ -60,7 +60,9 @@ module chw_txq
     output logic         [    MAX_BANKS-1:0] txq_refresh_bank_demand,
     // reconfiguration
     input  logic                             recfg_txq_quiesce,
-    output logic                             txq_recfg_idle
+    output logic                             txq_recfg_idle,
+    // training
+    output logic                             txq_train_bank_wait
 );
 
   localparam int INDEX_BITS = $clog2(QUEUE_DEPTH);
@@ -539,6 +541,36 @@ module chw_txq
       .close_allowed     (close_allowed),
       .demand_q          (txq_refresh_bank_demand)
   );
+
+  // Requests to bank 0 queued under a hold are marked until their pick. A
+  // training window closes whatever row we open in bank 0, so the next window
+  // waits for the marks to clear and the queue gets its turn there.
+  logic [QUEUE_DEPTH-1:0] read_bank_zero;
+  logic [QUEUE_DEPTH-1:0] write_bank_zero;
+  logic [QUEUE_DEPTH-1:0] read_marked_q;
+  logic [QUEUE_DEPTH-1:0] write_marked_q;
+  logic bank_wait_q;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      read_bank_zero[i]  = read_pending[i] && (read_bank[i] == '0);
+      write_bank_zero[i] = write_pending[i] && (write_bank[i] == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_marked_q <= '0;
+      write_marked_q <= '0;
+      bank_wait_q <= 1'b0;
+    end else begin
+      read_marked_q <= read_bank_zero & (read_marked_q | {QUEUE_DEPTH{recfg_txq_quiesce}});
+      write_marked_q <= write_bank_zero & (write_marked_q | {QUEUE_DEPTH{recfg_txq_quiesce}});
+      bank_wait_q <= (read_marked_q != '0) || (write_marked_q != '0);
+    end
+  end
+
+  assign txq_train_bank_wait = bank_wait_q;
 
   assign txq_pack_col_cand = col_cand_q;
   assign txq_pack_row_cand = row_cand_q;
