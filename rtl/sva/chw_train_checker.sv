@@ -22,6 +22,7 @@ module chw_train_checker
     input logic                recfg_train_mr8_ack,
     input logic                train_txq_hold         [2],
     input logic                txq_train_idle         [2],
+    input logic                txq_train_bank_wait    [2],
     input row_cand_t           train_pack_row_cand    [2],
     input logic                pack_train_row_grant   [2],
     input col_cand_t           train_pack_col_cand    [2],
@@ -91,6 +92,7 @@ module chw_train_checker
     logic             act_block_previous;
     logic             rfc_busy_previous;
     logic             idle_previous;
+    logic             bank_wait_previous;
     logic             hold_previous;
     logic       [1:0] issued_previous;
     logic       [1:0] returned_previous;
@@ -103,6 +105,7 @@ module chw_train_checker
       act_block_previous   <= refresh_train_act_block[pc];
       rfc_busy_previous    <= pack_train_rfc_busy[pc];
       idle_previous        <= txq_train_idle[pc];
+      bank_wait_previous   <= txq_train_bank_wait[pc];
       hold_previous        <= train_txq_hold[pc];
       issued_previous      <= reads_issued[pc];
       returned_previous    <= reads_returned[pc];
@@ -129,6 +132,13 @@ module chw_train_checker
         window_open[pc]
     ) |-> !act_block_previous && !rfc_busy_previous)
     else $error("PC%0d window opened with its ACT blocked by refresh", pc);
+
+    // Nor while a request to bank 0 queued under the last hold is unpicked
+    a_window_start_bank_turn :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        window_open[pc]
+    ) |-> !bank_wait_previous)
+    else $error("PC%0d window opened before the queue's turn at bank 0", pc);
 
     a_window_power_active :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -297,6 +307,7 @@ bind chw_train chw_train_checker u_chw_train_checker (
     .recfg_train_mr8_ack    (recfg_train_mr8_ack),
     .train_txq_hold         (train_txq_hold),
     .txq_train_idle         (txq_train_idle),
+    .txq_train_bank_wait    (txq_train_bank_wait),
     .train_pack_row_cand    (train_pack_row_cand),
     .pack_train_row_grant   (pack_train_row_grant),
     .train_pack_col_cand    (train_pack_col_cand),

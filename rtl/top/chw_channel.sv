@@ -156,6 +156,7 @@ module chw_channel
   logic       [BURST_UI*ECC_BITS-1:0] rdp_train_ecc             [NUM_PCS];
   logic                            rdp_train_error              [NUM_PCS];
   logic                            train_txq_hold               [NUM_PCS];
+  logic                            txq_train_bank_wait          [NUM_PCS];
   logic                            refresh_train_urgent         [NUM_PCS];
   logic                            refresh_train_act_block      [NUM_PCS];
   logic                            dp_train_idle                [NUM_PCS];
@@ -289,7 +290,8 @@ module chw_channel
         .refresh_txq_act_block     (refresh_txq_act_block[pc]),
         .txq_refresh_bank_demand   (txq_refresh_bank_demand[pc]),
         .recfg_txq_quiesce         (txq_quiesce[pc]),
-        .txq_recfg_idle            (txq_pc_idle[pc])
+        .txq_recfg_idle            (txq_pc_idle[pc]),
+        .txq_train_bank_wait       (txq_train_bank_wait[pc])
     );
 
     chw_wdp u_wdp (
@@ -470,6 +472,7 @@ module chw_channel
       .train_recfg_init_hold(train_recfg_init_hold),
       .train_txq_hold       (train_txq_hold),
       .txq_train_idle       (dp_train_idle),
+      .txq_train_bank_wait  (txq_train_bank_wait),
       .refresh_train_urgent (refresh_train_urgent),
       .refresh_train_act_block(refresh_train_act_block),
       .pwr_train_state      (pwr_train_state),

@@ -41,6 +41,7 @@ module chw_train
     // Queue hold per PC
     output logic train_txq_hold         [2],
     input  logic txq_train_idle         [2],
+    input  logic txq_train_bank_wait    [2],
     input  logic refresh_train_urgent   [2],
     input  logic refresh_train_act_block[2],
 
@@ -230,6 +231,7 @@ module chw_train
         .step_pass     (step_pass),
         .txq_hold      (train_txq_hold[pc]),
         .txq_idle      (txq_train_idle[pc]),
+        .txq_bank_wait (txq_train_bank_wait[pc]),
         .row_cand      (train_pack_row_cand[pc]),
         .row_grant     (pack_train_row_grant[pc]),
         .col_cand      (train_pack_col_cand[pc]),

@@ -32,6 +32,7 @@ module chw_train_window
     // Queue hold
     output logic txq_hold,
     input  logic txq_idle,
+    input  logic txq_bank_wait,
 
     // Command path
     output row_cand_t row_cand,
@@ -143,7 +144,11 @@ module chw_train_window
   assign abort_now = deadline_q && !aborted_q && !last_granted &&
       ((state_q == WIN_HOLD) || ((state_q == WIN_OPEN) && (col_step_q != 3'(COL_STEPS))));
   assign gap_done = (gap_left_q == '0);
-  assign start = (state_q == WIN_IDLE) && !released_q && step_req && gap_done && start_allowed;
+  // A window starts only once every request to bank 0 that was queued under
+  // the last hold has been picked, because it closes any row the queue opens
+  // there. Otherwise a short DESKEW_GAP shuts bank 0 out for a whole sweep.
+  assign start = (state_q == WIN_IDLE) && !released_q && step_req && gap_done && start_allowed &&
+      !txq_bank_wait;
   assign length_enable = (state_q == WIN_IDLE) && !start;
 
   // Next state

@@ -128,6 +128,7 @@ module tb_train #(
   logic train_txq_hold[NUM_PCS];
   logic txq_idle[NUM_PCS];
   logic txq_train_idle[NUM_PCS];
+  logic txq_train_bank_wait[NUM_PCS];
   logic refresh_train_urgent[NUM_PCS];
   logic refresh_train_act_block[NUM_PCS];
   logic [2:0] train_csr_derr[NUM_PCS];
@@ -158,6 +159,10 @@ module tb_train #(
   report_t reports[NUM_PCS][$];
   int txq_busy_left[NUM_PCS];
   bit txq_traffic;
+  bit bank_requests;
+  int bank_pick_left[NUM_PCS];
+  logic bank_wait_before[NUM_PCS];
+  int bank_waits[NUM_PCS];
   int derr_noise_percent;
   int windows[NUM_PCS];
   int derr_raw;
@@ -391,6 +396,7 @@ module tb_train #(
       .train_recfg_init_hold  (train_recfg_init_hold[0]),
       .train_txq_hold         (train_txq_hold),
       .txq_train_idle         (txq_train_idle),
+      .txq_train_bank_wait    (txq_train_bank_wait),
       .refresh_train_urgent   (refresh_train_urgent),
       .refresh_train_act_block(refresh_train_act_block),
       .pwr_train_state        (pwr_state),
@@ -638,6 +644,40 @@ module tb_train #(
         end
         txq_busy_left[pc] <= left;
         txq_idle[pc] <= (left == 0);
+      end
+    end
+  end
+
+  // Requests to bank 0 in the queue stub. With bank_requests set, a window
+  // leaves such requests queued in three of four holds, and the stub picks
+  // them 1 to 300 cycles after the release. No window may start before that.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int pc = 0; pc < NUM_PCS; pc++) begin
+        bank_pick_left[pc] <= 0;
+        bank_wait_before[pc] <= 1'b0;
+        txq_train_bank_wait[pc] <= 1'b0;
+      end
+    end else begin
+      for (int pc = 0; pc < NUM_PCS; pc++) begin
+        bank_wait_before[pc] <= txq_train_bank_wait[pc];
+        if (train_txq_hold[pc] && hold_count[pc] == 0 && bank_wait_before[pc]) begin
+          errors++;
+          $error("PC%0d window started with requests to bank 0 left from the last hold", pc);
+        end
+
+        if (train_txq_hold[pc]) begin
+          if (bank_requests && !txq_train_bank_wait[pc] && $urandom_range(0, 3) != 0) begin
+            txq_train_bank_wait[pc] <= 1'b1;
+            bank_pick_left[pc] <= $urandom_range(1, 300);
+          end
+        end else if (txq_train_bank_wait[pc]) begin
+          if (bank_pick_left[pc] <= 1) begin
+            txq_train_bank_wait[pc] <= 1'b0;
+            if (released[pc] && gap_count[pc] > int'(cfg_train.gap)) bank_waits[pc]++;
+          end
+          bank_pick_left[pc] <= bank_pick_left[pc] - 1;
+        end
       end
     end
   end
@@ -1005,6 +1045,8 @@ module tb_train #(
     deskew_req = '0;
     power_states = 1'b0;
     txq_traffic = 1'b1;
+    bank_requests = 1'b0;
+    bank_waits = '{0, 0};
     derr_noise_percent = 0;
     wdqs_period = 0;
     read_stuck = 1'b0;
@@ -1783,6 +1825,28 @@ module tb_train #(
     end
   endtask
 
+  // Requests to bank 0 left queued by a window hold off the next window
+  // until they are picked, at a gap far shorter than their wait
+  task automatic scenario_bank_turn();
+    phy_delay_t start[NUM_PCS];
+    initialize();
+    cfg_train.deskew_low = 8'd0;
+    cfg_train.deskew_high = 8'd63;
+    cfg_train.gap = 16'd4;
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      random_eyes(pc, 1'b0);
+      start[pc] = csr_delay[pc];
+    end
+    bank_requests = 1'b1;
+    request_deskew(2'b11);
+    wait_idle(1_000_000);
+    bank_requests = 1'b0;
+    for (int pc = 0; pc < NUM_PCS; pc++) begin
+      check(bank_waits[pc] > 0, $sformatf("PC%0d no window waited for the queue", pc));
+      check_deskew(pc, start[pc], 0);
+    end
+  endtask
+
   // DESKEW_LENGTH and DESKEW_GAP written during a sweep: a window keeps the
   // length it started with, and a gap the DESKEW_GAP of the window before it
   task automatic scenario_settings();
@@ -1890,6 +1954,7 @@ module tb_train #(
       "requests": scenario_requests();
       "reset": scenario_reset();
       "interlocks": scenario_interlocks();
+      "bank_turn": scenario_bank_turn();
       "settings": scenario_settings();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
