@@ -267,6 +267,13 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
+- `deskew_bank0_*` fail (marked xfail). A deskew window precharges bank 0
+  whatever the queue has opened there, and the next window may start
+  DESKEW_GAP cycles after the release, so a request to bank 0 of a training
+  port can wait out a whole sweep. With DESKEW_GAP 4 and the reset sweep a
+  read of bank 0 in the small build has no host ACT to bank 0 in 29 windows
+  and goes past its bound of 1,161 cycles, and in the large build at tREFI
+  1,500 CK a 4-line read of bank 0 is still open 10,231 cycles after its AR.
 - In the large build, a run of more than 10 map check requests as close as
   APB allows can leave a request without a report of its own on a port,
   because each port counts at most 7 waiting requests, as the register
@@ -417,7 +424,12 @@ a test, a probe, or a review of the design or of its tests.
   queue. In a mixed run of reads and writes on three rows of three banks per
   port in the small build a read waited 909 cycles from AR to its last beat,
   one more than the specification's read line bound, which assumes an empty
-  write queue. No test checks this case. The specification's bounds on a
+  write queue. `top_aged_read_writes_*` and `top_aged_write_reads_small`
+  fail on this (marked xfail). Beside a write stream on one port, a read
+  ends only after the writes stop, past AGE_CAP + ceil(2 x tCCDL x 2Q / 3)
+  + W_REFI and its port latency (990 cycles in the small build, 3,566 in
+  the large one), and at AGE_CAP 16 a write beside a read stream waits 991
+  cycles for its first WR against 925. The specification's bounds on a
   queued request count both queues, but leave out a read while new writes
   keep the write queue at or above WR_HIGH.
 - The write-queue case of the oldest aged request passed over
