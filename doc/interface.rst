@@ -579,9 +579,12 @@ Training changes the latency that traffic sees, never its data or order:
   PC of the channel is not affected. A window holds the port for at most
   DESKEW_LENGTH cycles (about 40 cycles on average at RL 16 and WL 8 in the
   training unit test, up to about 164 when a refresh falls inside it), and two
-  windows of one port are at least DESKEW_GAP cycles apart. A sweep runs with
-  read and write DBI in any setting, and each direction with DBI on takes
-  twice the windows of its sweep.
+  windows of one port are at least DESKEW_GAP cycles apart. A window also
+  waits until the port's requests to bank 0 (SID 0, BA 0) that were queued
+  under the last hold have been picked, so each such request waits for at
+  most one window. Both waits are bounded in the specification (Deskew
+  windows). A sweep runs with read and write DBI in any setting, and each
+  direction with DBI on takes twice the windows of its sweep.
 * A WDQS-to-CK alignment stalls the whole channel like an update, for about
   steps x (SETTLE + SAMPLES + 2) cycles plus two MR8 sequences, which is up to
   about 3,600 cycles with the reset values.

@@ -297,7 +297,7 @@ Training has two parts, WDQS-to-CK alignment per channel and per-group deskew pe
      - [15:0]
      - RW
      - 0x400
-     - shortest gap between two deskew windows of one port in cycles. A write takes effect from the next gap, and a gap under way keeps the value of the window before it
+     - shortest gap between two deskew windows of one port in cycles. The next window also waits until the port's queue has picked its requests to bank 0 queued before the release. A write takes effect from the next gap, and a gap under way keeps the value of the window before it
    * - 0x09C
      - TRAIN_CTRL
      - WDQS_REQ [3:0]

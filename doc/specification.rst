@@ -1476,6 +1476,8 @@ these holds:
 
 * the PC's last window was released at least DESKEW_GAP cycles ago (release to
   the next hold),
+* every request to bank 0 that was in the PC's queue while the queue was held
+  has been picked (``txq_train_bank_wait`` low),
 * the power state is active and no power entry is in progress
   (``pwr_train_entry`` low), the channel mode is normal and no reconfiguration
   (initialization, update or ARFM change) is running (``recfg_train_block``
@@ -1537,6 +1539,43 @@ may still issue during a window, and a REF granted before the window's ACT
 delays it by tRFC. The longest windows of the testbench (about 160 cycles at
 RL 16) are of this kind. With a shorter DESKEW_LENGTH such a window is aborted
 and its step repeated.
+
+The queue condition gives the queue its turn at bank 0 between windows. A
+window closes bank 0 whatever the queue has opened there, so without it the
+windows of a sweep at a short DESKEW_GAP follow each other faster than a
+request to bank 0 can be served, and such a request waits out the whole sweep.
+``chw_txq`` marks every read and write to bank 0 that is queued in a cycle in
+which the queue is held (by a window, a reconfiguration or a power entry) and
+clears the mark at the request's pick. ``txq_train_bank_wait`` is the
+registered OR of the marks, and the reset clears them. A request picked before
+a window starts issues before the window's PREpb, because the window first
+waits for the queue's issue window to drain.
+
+A request to bank 0 is therefore held by at most one window. A request that
+arrives in a gap is marked by the next window's hold, and no later window
+starts before its pick. Its wait from insert to pick is at most::
+
+    B + DESKEW_LENGTH + ceil((tRP + tRCD) / 3)   (cycles)
+
+where B is the queue's bound for the request without training, from
+`Command pipeline`_ or from the progress of requests under
+`Refresh and refresh management`_. The window adds its hold, and the last
+term opens the bank again after the window's PREpb. With the standard set
+(tRP 21.5 CK, tRCD 20 CK) and the reset DESKEW_LENGTH of 256 that is B + 270
+cycles.
+
+A window waits only for marked requests, which were all queued before the
+release, so the next window starts at most::
+
+    max(DESKEW_GAP, B + ceil((tRP + tRCD) / 3) + 3)   (cycles)
+
+after the release, once its other conditions hold. The 3 cycles carry the
+last pick through the marks and ``txq_train_bank_wait``. A reconfiguration
+or a power entry marks the requests queued during its hold in the same way,
+so the first window after an update can wait for them within the same
+bound. Both bounds hold at every DESKEW_GAP and DESKEW_INTERVAL, and sweeps
+that follow each other are no different, because every window waits for the
+marks whichever sweep it belongs to.
 
 A window never lasts longer than DESKEW_LENGTH cycles from the first cycle of
 the hold to the first cycle without it. Until its last RD is granted, a window
