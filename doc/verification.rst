@@ -565,17 +565,17 @@ bank 55. From cycle 932 of the stream one read of row 14987 follows, in a
 bank that no write touches (bank 1, or 55 in the large build). The
 ``conflict`` run reads that row of bank 15 instead, ``rows`` reads three rows
 of bank 1 20 cycles apart, and ``banks`` row 14987 of banks 1 to 3. Each read
-must end, from its AR to its last beat, within AGE_CAP + ceil(2 x tCCDL x 2Q
-/ 3) + W_REFI, ceil(2 x tCCDL / 3) for the second burst, ceil(RL / 3) and
-12 cycles of the port, because every request of both queues can be older.
-That is 990 cycles in the small build and 3,566 in the large one. ``top_aged_write_reads_small``
-is the converse. The port reads random column pairs of one row in each of
-banks 8, 10 and 15 at AGE_CAP 16, under which these row hits are aged, and
-one write of bank 1 row 14987 must reach the frame with its first WR within
-the same line bound plus 4 cycles from its W handshake, 925 cycles. Each
-stream stops once its requests are served or past their bound, so a run that
-fails still ends early, and prints the wait and the requests of the other
-kind answered meanwhile.
+must end, from its AR to its last beat, within the specification's line bound
+beside the other queue, AGE_CAP + ceil(2 x Q x (tCCDL + T) / 3) + W_REFI,
+plus ceil(2 x tCCDL / 3) for its second burst, ceil(RL / 3) and 12 cycles of
+the port. That is 1,289 cycles in the small build and 4,163 in the large one.
+``top_aged_write_reads_small`` is the converse. The port reads random column
+pairs of one row in each of banks 8, 10 and 15 at AGE_CAP 16, under which
+these row hits are aged, and one write of bank 1 row 14987 must reach the
+frame with its first WR within the same line bound plus 4 cycles from its W
+handshake, 1,224 cycles. Each stream stops once its requests are served or
+past their bound, so a run that fails still ends early, and prints the wait
+and the requests of the other kind answered meanwhile.
 
 Runs before and after the refresh and pick mends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

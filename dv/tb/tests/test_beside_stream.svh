@@ -1,12 +1,15 @@
 // Aged requests beside a steady stream of the other kind
 
-// Insert to pick of a line with every older request of both queues ahead of
-// it, or -1 where W_REFI is not defined
+// Insert to pick of a line beside requests of the other queue: Q lines of
+// each queue ahead of it, with a turnaround between every two, and W_REFI.
+// -1 where W_REFI is not defined.
 function automatic int beside_line_bound(timing_t t, int age_cap);
   int wait_bound;
+  int turnaround;
   wait_bound = charged_wait_bound(t);
   if (wait_bound < 0) return -1;
-  return age_cap + ceil_div(2 * int'(t.ccdl) * 2 * QUEUE_DEPTH, 3) + wait_bound;
+  turnaround = larger(int'(t.rtw), int'(t.wl) + 2 + int'(t.wtrl));
+  return age_cap + ceil_div(2 * QUEUE_DEPTH * (int'(t.ccdl) + turnaround), 3) + wait_bound;
 endfunction
 
 // AR handshake to the last beat of a one-line read
@@ -64,8 +67,8 @@ endfunction
 
 // One port writes a 64 B line in every cycle it takes one, and one or more
 // 64 B reads follow from +READ_AT cycles on, +READ_GAP apart. Each read must
-// end within the line bound with both queues counted, from its AR to its
-// last beat. The stream stops once every read has ended or passed that
+// end within the line bound beside the other queue, its second burst and
+// the port latency, from its AR to its last beat. The stream stops once every read has ended or passed that
 // bound, or after +CYCLES.
 //
 // The writes go to random column pairs of one random row in each of banks
@@ -219,11 +222,10 @@ endtask
 // The converse: one port reads a 64 B line in every cycle it takes one, to
 // random column pairs of one random row in each of banks 8, 10 and 15. In cycle
 // +WRITE_AT one 64 B write goes to +WRITE_BANK row +WRITE_ROW, and its
-// first WR must reach the frame within the line bound with both queues
-// counted, plus 4 cycles for the insert and for G to the frame. The stream
+// first WR must reach the frame within the line bound beside the other
+// queue, plus 4 cycles for the insert and for G to the frame. The stream
 // stops once that WR is seen or the bound has passed, or after +CYCLES, and
-// the line is read back.
-// Row hits of three banks are served faster than the reset AGE_CAP, so a
+// the line is read back. Row hits of three banks are served faster than the reset AGE_CAP, so a
 // run that wants them aged sets +AGE_CAP lower.
 task automatic test_write_beside_reads();
   int port;
