@@ -691,6 +691,62 @@ and ``txq_offer_cadence_q32`` finds its read served within 244 cycles on
 1997245 at both grant periods. The refresh fault is therefore shown at the top
 level only by the seven ``top_refpb_least_*`` runs of sets 1 and 2.
 
+Runs before and after the aged-request mends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_aged_read_writes_*`` and ``top_aged_write_reads_small`` tests were
+run with the testbench of d7411ce on the RTL before the mends of the pick,
+the ACT choice and the issue window (``rtl/`` of fd4e0c6, in a copy of the
+tree) and after them (d88eb42), through ``make test
+TESTS='^top_aged_(read|write)_' SIM_JOBS=2``. The waits are from the AR to
+the last beat of each read, or from the W handshake to the first WR of the
+write, and the cycles are those of the whole run. Before the mends every
+stream stopped at the bound, and the requests were served only after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - fd4e0c6
+     - d88eb42
+     - Cycles on fd4e0c6
+     - Cycles on d88eb42
+   * - ``top_aged_read_writes_small``
+     - fail, 1,386 cycles against 1,289, no RD while the writes ran
+     - pass, 101 cycles
+     - 2,759
+     - 1,485
+   * - ``top_aged_read_writes_conflict_small``
+     - fail, 1,361 cycles, and assertion ``a_write_starve_bound``
+     - pass, 116 cycles
+     - 2,734
+     - 1,500
+   * - ``top_aged_read_writes_rows_small``
+     - fail, 1,428 to 1,431 cycles
+     - pass, 101 to 117 cycles
+     - 2,844
+     - 1,541
+   * - ``top_aged_read_writes_banks_small``
+     - fail, 1,445 to 1,480 cycles
+     - pass, 98 to 101 cycles
+     - 2,858
+     - 1,524
+   * - ``top_aged_write_reads_small``
+     - fail, 1,283 cycles against 1,224
+     - pass, 37 cycles
+     - 2,689
+     - 1,516
+   * - ``top_aged_read_writes_large``, ``_p7_large``
+     - fail, 4,244 and 4,251 cycles against 4,163, no ACT of the read's row
+       while the writes ran
+     - pass, 99 and 98 cycles
+     - 5,725 and 5,732
+     - 1,601 and 1,597
+
+Every test fails before the mends and passes after them. A read beside a
+stream of about 0.9 writes a cycle in the small build, or 0.5 in the large one,
+is served about 100 cycles after its AR while the writes go on.
+
 Release soak
 ~~~~~~~~~~~~
 
