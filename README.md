@@ -418,20 +418,6 @@ a test, a probe, or a review of the design or of its tests.
 - Later work of the requirements is not started: the IEEE 1500 port master,
   CA-parity command replay, duty-cycle adjust, per-port QoS and drift
   tracking.
-- Between an aged read and an aged write the batch wins, so while writes keep
-  the write queue at or above WR_HIGH an aged read waits for as long as they
-  do, and a request whose age counter is full goes first only within its own
-  queue. In a mixed run of reads and writes on three rows of three banks per
-  port in the small build a read waited 909 cycles from AR to its last beat,
-  one more than the specification's read line bound, which assumes an empty
-  write queue. `top_aged_read_writes_*` and `top_aged_write_reads_small`
-  fail on this (marked xfail). Beside a write stream on one port, a read
-  ends only after the writes stop, past AGE_CAP + ceil(2 x tCCDL x 2Q / 3)
-  + W_REFI and its port latency (990 cycles in the small build, 3,566 in
-  the large one), and at AGE_CAP 16 a write beside a read stream waits 991
-  cycles for its first WR against 925. The specification's bounds on a
-  queued request count both queues, but leave out a read while new writes
-  keep the write queue at or above WR_HIGH.
 - The write-queue case of the oldest aged request passed over
   (`top_probe_one_s601_small`) is seen only by the queue checker's
   `a_write_starve_bound`, because writes are answered when queued and the
