@@ -14,6 +14,11 @@ function automatic int bank0_row(int reserved, int other = -1);
   return row;
 endfunction
 
+// Bank 0 opened again after a window's PREpb, ceil((tRP + tRCD) / 3)
+function automatic int bank0_reopen(timing_t t);
+  return ceil_div(int'(t.rp_h) + 2 * larger(int'(t.rcdrd), int'(t.rcdwr)), 6);
+endfunction
+
 // Host ACTs to bank 0 (SID 0, BA 0) of a PC from a log index
 function automatic int bank0_host_acts(int channel, int pc, int reserved, int from_index);
   int count;
@@ -57,7 +62,8 @@ endtask
 
 // One sweep of a port, polled in TRAIN_STATUS from its request, or from
 // its first busy reading where it starts after DESKEW_INTERVAL. Every window
-// may take DESKEW_LENGTH, the gap after it and one turn of the queue.
+// may take DESKEW_LENGTH, and the next one starts at most the larger of
+// DESKEW_GAP and turn cycles after its release.
 task automatic bank0_timed_sweep(int port, deskew_sweep_t sweep, group_eye_t eyes[DESKEW_GROUPS],
                                  int length, int gap, int turn, bit request, string what);
   int write_code[DESKEW_GROUPS];
@@ -69,7 +75,7 @@ task automatic bank0_timed_sweep(int port, deskew_sweep_t sweep, group_eye_t eye
   int limit;
   read_deskew_codes(port, write_code, read_code);
   want = deskew_expected(eyes, write_code, read_code, sweep);
-  limit = want.windows * (length + gap + turn);
+  limit = want.windows * (length + larger(gap, turn));
   begin_cycle = cycle;
   if (request) apb.write(REG_TRAIN_CTRL, 32'(1) << (TRAIN_DESKEW_REQ_SHIFT + port));
   seen = 0;
@@ -128,7 +134,8 @@ endfunction
 
 // Port 0 trains on row 6904 of bank 0 with eyes that pass every code, while
 // two single-line reads to other rows of bank 0 are in flight at any time.
-// Each read must end within the bound on a read burst plus one window.
+// Each read must end within the bound on a read burst, one window and the
+// reopen of bank 0 after it.
 // +GAP and +INTERVAL set DESKEW_GAP and DESKEW_INTERVAL, +PER_BANK the
 // refresh mode and +CYCLES the length. Without +SWEEPS the sweep has its
 // reset values and repeats. +SWEEPS=n instead runs n sweeps of 51 windows,
@@ -149,6 +156,7 @@ task automatic test_deskew_bank0();
   int length;
   int age_cap;
   int bound;
+  int turn;
   int from_index;
   longint start;
   longint longest;
@@ -184,10 +192,12 @@ task automatic test_deskew_bank0();
   apb.read(REG_SCHED0, value);
   age_cap = int'(value[7:0]);
   t = channel_timing[0];
-  bound = read_burst_bound(t, age_cap, 1) + length;
+  bound = read_burst_bound(t, age_cap, 1) + length + bank0_reopen(t);
+  turn = aged_line_bound(t, age_cap) + bank0_reopen(t) + 3;
   $display(
-      "tb_hbmc: bank 0 beside deskew windows: DESKEW_GAP %0d, DESKEW_INTERVAL %0d, %s mode, read bound %0d cycles (the read burst bound with W_REFI %0d, and one window of %0d)",
-      gap, interval, per_bank ? "REFpb" : "REFab", bound, charged_wait_bound(t), length);
+      "tb_hbmc: bank 0 beside deskew windows: DESKEW_GAP %0d, DESKEW_INTERVAL %0d, %s mode, read bound %0d cycles (the read burst bound with W_REFI %0d, one window of %0d and a reopen of %0d), longest gap %0d",
+      gap, interval, per_bank ? "REFpb" : "REFab", bound, charged_wait_bound(t), length,
+      bank0_reopen(t), larger(gap, turn));
   if (bound < length) tb_fail("the specification states no wait bound for this set");
 
   from_index = decoders[0].log.size();
@@ -207,7 +217,7 @@ task automatic test_deskew_bank0();
         while (cycle - start < run_cycles && bank0_stalled == null) @(posedge clk);
       end else begin
         for (int s = 0; s < sweeps && bank0_stalled == null; s++)
-        bank0_timed_sweep(0, sweep, eyes, length, gap, bound, s == 0 || interval == 0, $sformatf(
+        bank0_timed_sweep(0, sweep, eyes, length, gap, turn, s == 0 || interval == 0, $sformatf(
                           "sweep %0d", s));
       end
       bank0_running = 0;
@@ -235,14 +245,14 @@ endtask
 // Every port streams single-line row hits to bank 0 and starts a 4-line
 // read of another row of bank 0 every 300 cycles, in REFpb mode at URGENT 1
 // and tREFI 1,500 CK. Every 1,000 cycles DESKEW_GAP is drawn from 4 to 64
-// and every port is asked for a short sweep, and now and then a channel
+// and every port is asked for a sweep, and now and then a channel
 // gets an MRS-only update. The sweep has its reset values, so a sweep once
 // started runs through the whole test. +CYCLES sets the length.
 //
 // The read's bound follows the refresh progress rule for a tREFI at or
 // below the round limit, one line in every two tREFI, with only the lines
 // queued ahead of it counted. Each of those lines may also wait out one
-// window.
+// window and the reopen of bank 0 after it.
 task automatic test_deskew_bank0_stream();
   group_eye_t eyes[DESKEW_GROUPS];
   deskew_sweep_t sweep;
@@ -283,7 +293,7 @@ task automatic test_deskew_bank0_stream();
   sched_bring_up();
   foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
   age_cap  = int'(sched_sched0[7:0]);
-  per_line = ceil_div(2 * refi, 3) + length;
+  per_line = ceil_div(2 * refi, 3) + length + bank0_reopen(sched_timing);
 
   foreach (eyes[g]) eyes[g] = make_eye(0, 255, 0, 255);
   for (int p = 0; p < NUM_PORTS; p++) begin
