@@ -89,7 +89,7 @@ and the reference model every response in all of them. A test name ending in
 | DPAR generated on writes and checked on reads, DERR logged | `chw_wdp`, `chw_rdp`, `chw_csr` | `top_dpar_dbi_*`, `top_points_dpar_write_small` |
 | APB4 registers with one wait state, shadow timing set, MR shadows, error counters and logs, sticky status with enables and one interrupt, C header `sw/chw_hbmc_regs.h` | `chw_csr` | `top_apb_*`, `top_dpar_dbi_*`, `top_review_apb_release_*` |
 | WDQS-to-CK alignment per PC from start codes on either side of the edge, only REF, RFM, NOPs and MRS in the mode, an even WDQS pulse count | `chw_train` (`chw_train_wdqs`) | `top_train_wdqs_*`, `top_train_wdqs_start_*`, `top_train_wdqs_fail_*` |
-| Deskew of groups T0 to T5 on a reserved row, with read and write DBI on or off, on request, at initialization and periodically in bounded windows under traffic, each window and gap keeping the setting it started with | `chw_train` (`chw_train_sweep`, `chw_train_window`, `chw_train_compare`) | `top_train_deskew_groups_*`, `top_train_deskew_example_*`, `top_train_deskew_periodic_*`, `top_train_at_init_*`, `checker_window_length_small`, `checker_window_gap_small` |
+| Deskew of groups T0 to T5 on a reserved row, with read and write DBI on or off, on request, at initialization and periodically in bounded windows under traffic, each window and gap keeping the setting it started with | `chw_train` (`chw_train_sweep`, `chw_train_window`, `chw_train_compare`) | `top_train_deskew_groups_*`, `top_train_deskew_example_*`, `top_train_deskew_periodic_*`, `top_train_at_init_*`, `checker_window_length_small`, `checker_window_gap_small`, `deskew_bank0_*` |
 | Power-down and self-refresh, with parity-valid NOPs through tXP and tXS, and no training started during an entry | `chw_pwr`, `chw_train` | `top_pwr_down_*`, `top_pwr_sr_idle_parity_*`, `top_pwr_self_refresh_*`, `checker_power_pd_small`, `checker_power_sr_small` |
 | Refresh debt carried across self-refresh, RAA cleared after a stay of tRAASRF, refresh owed in power-down paid in one wake | `chw_refresh_pc`, `chw_pwr` | `top_pwr_self_refresh_*`, `top_pwr_raasrf_edge_*`, `top_refresh_wake_*` |
 | No port accepts a transfer in reset, and every port accepts from the first cycle the interface allows after it | every unit, `chw_reset_sync` | `top_reset_*`, `top_reset_edges_*`, `top_reset_first_edge_*` |
@@ -267,13 +267,6 @@ a test, a probe, or a review of the design or of its tests.
 - `top_pickq_pre_train_*` fail (marked xfail). When a read of another row of
   bank 0 waits out a deskew window, a queue PRE to bank 0 follows the
   window's own closing PREpb by 3 CK. It is legal but costs a row half-slot.
-- `deskew_bank0_*` fail (marked xfail). A deskew window precharges bank 0
-  whatever the queue has opened there, and the next window may start
-  DESKEW_GAP cycles after the release, so a request to bank 0 of a training
-  port can wait out a whole sweep. With DESKEW_GAP 4 and the reset sweep a
-  read of bank 0 in the small build has no host ACT to bank 0 in 29 windows
-  and goes past its bound of 1,161 cycles, and in the large build at tREFI
-  1,500 CK a 4-line read of bank 0 is still open 10,231 cycles after its AR.
 - In the large build, a run of more than 10 map check requests as close as
   APB allows can leave a request without a report of its own on a port,
   because each port counts at most 7 waiting requests, as the register
