@@ -1547,9 +1547,13 @@ request to bank 0 can be served, and such a request waits out the whole sweep.
 ``chw_txq`` marks every read and write to bank 0 that is queued in a cycle in
 which the queue is held (by a window, a reconfiguration or a power entry) and
 clears the mark at the request's pick. ``txq_train_bank_wait`` is the
-registered OR of the marks, and the reset clears them. A request picked before
-a window starts issues before the window's PREpb, because the window first
-waits for the queue's issue window to drain.
+registered OR of the marks, and the reset clears them. A window starts two
+cycles after a release at the earliest, at any DESKEW_GAP including 0, and by
+then the wait covers every request to bank 0 that was in the queue in the last
+cycle of the hold. A request whose insert completes in that cycle counts as
+one that arrives in the gap. A request picked before a window starts issues
+before the window's PREpb, because the window first waits for the queue's
+issue window to drain.
 
 A request to bank 0 is therefore held by at most one window. A request that
 arrives in a gap is marked by the next window's hold, and no later window
@@ -1570,7 +1574,12 @@ release, so the next window starts at most::
     max(DESKEW_GAP, B + ceil((tRP + tRCD) / 3) + 3)   (cycles)
 
 after the release, once its other conditions hold. The 3 cycles carry the
-last pick through the marks and ``txq_train_bank_wait``. A reconfiguration
+last pick through the marks and ``txq_train_bank_wait``. For example, in
+REFpb mode with the standard set and AGE_CAP 64, B is the line bound of
+`Command pipeline`_, 1,268 cycles in the small build and 4,142 in the large
+one. A request to bank 0 is then picked within 1,538 and 4,412 cycles of its
+insert, and the next window starts within 1,285 and 4,159 cycles of the
+release, or DESKEW_GAP if that is longer. A reconfiguration
 or a power entry marks the requests queued during its hold in the same way,
 so the first window after an update can wait for them within the same
 bound. Both bounds hold at every DESKEW_GAP and DESKEW_INTERVAL, and sweeps
