@@ -73,9 +73,10 @@ endfunction
 //
 // The writes go to random column pairs of one random row in each of banks
 // 8, 10 and 15, which stay open, or with +SPREAD to random rows of every
-// bank but the read's. The reads go to +READ_BANK, which no write touches,
+// bank but the reads'. The reads go to +READ_BANK, which no write touches,
 // from row +READ_ROW on. +KIND=conflict reads those rows of bank 15 instead,
-// and +KIND=banks reads row +READ_ROW of the banks from +READ_BANK on.
+// or with +SPREAD of +READ_BANK, which the writes then share, and
+// +KIND=banks reads row +READ_ROW of the banks from +READ_BANK on.
 task automatic test_read_beside_writes();
   int port;
   int read_bank;
@@ -118,7 +119,6 @@ task automatic test_read_beside_writes();
   spread = $test$plusargs("SPREAD");
   read_kind = "closed";
   void'($value$plusargs("KIND=%s", read_kind));
-  if (spread && read_kind != "closed") $fatal(1, "+SPREAD reads only a bank that no write touches");
   if (port >= NUM_PORTS) $fatal(1, "port %0d is not in this build", port);
 
   beside_bring_up();
@@ -127,26 +127,27 @@ task automatic test_read_beside_writes();
   bound = beside_read_bound(t, age_cap);
   if (bound < 0) tb_fail("the specification states no wait bound for this set");
 
-  // Write banks and rows
-  if (spread) begin
-    for (int b = 0; b < build_banks(); b++) if (b != read_bank) write_banks.push_back(b);
-  end else begin
-    write_banks = '{8, 10, 15};
-    beside_rows(3, '{read_row, read_row + 1, read_row + 2, read_row + 3}, write_rows);
-  end
-
   // Reads
   for (int k = 0; k < read_count; k++) begin
     case (read_kind)
-      "conflict": read_banks.push_back(15);
+      "conflict": read_banks.push_back(spread ? read_bank : 15);
       "banks": read_banks.push_back((read_bank + k) % build_banks());
       default: read_banks.push_back(read_bank);
     endcase
     read_rows.push_back((read_kind == "banks") ? read_row : read_row + k);
   end
+
+  // Write banks and rows
+  if (spread) begin
+    for (int b = 0; b < build_banks(); b++)
+    if (read_kind == "conflict" || !(b inside {read_banks})) write_banks.push_back(b);
+  end else begin
+    write_banks = '{8, 10, 15};
+    beside_rows(3, read_rows, write_rows);
+  end
   $display(
       "tb_hbmc: port %0d writes to %s, reads of %0d lines from cycle %0d, bound %0d cycles (W_REFI %0d)",
-      port, spread ? "random rows of every other bank" : $sformatf
+      port, spread ? "random rows of every bank but the reads' rows" : $sformatf
       ("banks 8, 10 and 15 rows %0d, %0d and %0d", write_rows[0], write_rows[1], write_rows[2]),
       read_count, read_at, bound, charged_wait_bound(t));
 
@@ -161,7 +162,9 @@ task automatic test_read_beside_writes();
       int row;
       int col_pair;
       index = $urandom_range(write_banks.size() - 1);
-      row = spread ? $urandom_range(32767) : write_rows[index];
+      do begin
+        row = spread ? $urandom_range(32767) : write_rows[index];
+      end while (write_banks[index] inside {read_banks} && row inside {read_rows});
       col_pair = $urandom_range(15);
       void'(write_line(port, dram_addr(port, write_banks[index], row, col_pair), next_id % 16));
       next_id++;
