@@ -554,26 +554,30 @@ always waiting between its handshake and its first column command, so the
 pins show almost no cycle that W covers, and no stated bound applies to the
 rest.
 
-The ``top_aged_read_writes_*`` and ``top_aged_write_reads_small`` tests of
+The ``top_aged_read_writes_*`` and ``top_aged_write_reads_*`` tests of
 ``aged.list`` put one aged request beside a steady stream of the other kind
 on one port, with the standard set, reset values and REFpb mode. The port
 takes a 64 B write in every cycle it can. In the small build the writes go to
 random column pairs of one row in each of banks 8, 10 and 15, which stay
 open, and they merge in the queue, so about 0.9 writes a cycle are answered.
-In the large build (ports 3 and 7) they go to random rows of every bank but
-bank 55. From cycle 932 of the stream one read of row 14987 follows, in a
-bank that no write touches (bank 1, or 55 in the large build). The
-``conflict`` run reads that row of bank 15 instead, ``rows`` reads three rows
-of bank 1 20 cycles apart, and ``banks`` row 14987 of banks 1 to 3. Each read
+In the large build they go to random rows of every bank but the reads'. From
+cycle 932 of the stream one read of row 14987 follows, in a bank that no
+write touches (bank 1, or 55 in the large build on ports 3 and 7). The
+``conflict`` runs read that row of bank 15 instead, or in the large build of
+bank 55, which the writes then share on other rows. ``rows_small`` reads
+three rows of bank 1 20 cycles apart, and ``banks`` row 14987 of three banks
+20 cycles apart (1 to 3, or 21 to 23 on port 5 of the large build). Each read
 must end, from its AR to its last beat, within the specification's line bound
 beside the other queue, AGE_CAP + ceil(2 x Q x (tCCDL + T) / 3) + W_REFI,
 plus ceil(2 x tCCDL / 3) for its second burst, ceil(RL / 3) and 12 cycles of
 the port. That is 1,289 cycles in the small build and 4,163 in the large one.
-``top_aged_write_reads_small`` is the converse. The port reads random column
-pairs of one row in each of banks 8, 10 and 15 at AGE_CAP 16, under which
-these row hits are aged, and one write of bank 1 row 14987 must reach the
-frame with its first WR within the same line bound plus 4 cycles from its W
-handshake, 1,224 cycles. Each stream stops once its requests are served or
+The ``top_aged_write_reads_*`` tests are the converse. The port reads random
+column pairs of one row in each of banks 8, 10 and 15, and one write of row
+14987 (bank 1, or 55 in the large build) must reach the frame with its first
+WR within the same line bound plus 4 cycles from its W handshake. These row
+hits are aged at the reset AGE_CAP only in the large build, whose queue holds
+64 of them, so the small build runs at AGE_CAP 16 (1,224 cycles, and 4,146
+in the large build). Each stream stops once its requests are served or
 past their bound, so a run that fails still ends early, and prints the wait
 and the requests of the other kind answered meanwhile.
 
@@ -694,11 +698,11 @@ level only by the seven ``top_refpb_least_*`` runs of sets 1 and 2.
 Runs before and after the aged-request mends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``top_aged_read_writes_*`` and ``top_aged_write_reads_small`` tests were
-run with the testbench of d7411ce on the RTL before the mends of the pick,
+The ``top_aged_read_writes_*`` and ``top_aged_write_reads_*`` tests were
+run with the testbench of ee2eade on the RTL before the mends of the pick,
 the ACT choice and the issue window (``rtl/`` of fd4e0c6, in a copy of the
-tree) and after them (d88eb42), through ``make test
-TESTS='^top_aged_(read|write)_' SIM_JOBS=2``. The waits are from the AR to
+tree) and after them (``rtl/`` of d88eb42), through ``make test`` with
+``SIM_JOBS=2`` and a ``TESTS`` filter that selects them. The waits are from the AR to
 the last beat of each read, or from the W handshake to the first WR of the
 write, and the cycles are those of the whole run. Before the mends every
 stream stopped at the bound, and the requests were served only after it.
@@ -742,6 +746,21 @@ stream stopped at the bound, and the requests were served only after it.
      - pass, 99 and 98 cycles
      - 5,725 and 5,732
      - 1,601 and 1,597
+   * - ``top_aged_read_writes_conflict_large``
+     - fail, 4,247 cycles
+     - pass, 95 cycles
+     - 5,728
+     - 1,595
+   * - ``top_aged_read_writes_banks_large``
+     - fail, 4,260 to 4,295 cycles
+     - pass, 101 to 105 cycles
+     - 5,781
+     - 1,638
+   * - ``top_aged_write_reads_large``
+     - fail, 4,277 cycles against 4,146
+     - pass, 85 cycles
+     - 5,791
+     - 1,741
 
 Every test fails before the mends and passes after them. A read beside a
 stream of about 0.9 writes a cycle in the small build, or 0.5 in the large one,
