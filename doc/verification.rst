@@ -577,6 +577,43 @@ stream stops once its requests are served or past their bound, so a run that
 fails still ends early, and prints the wait and the requests of the other
 kind answered meanwhile.
 
+The ``deskew_bank0_*`` tests of ``bank0.list`` check that requests to bank 0
+get their turn between deskew windows. Port 0 of the small build trains on
+row 6904 of bank 0, with eyes that pass at every code, while two single-line
+reads of random other rows of bank 0 are always waiting, each on its own ID.
+Each read must end, from its AR to its last beat, within the read bound
+above plus one DESKEW_LENGTH and ceil((tRP + tRCD) / 3) for the reopen after
+the window's PREpb. With the standard set and the reset DESKEW_LENGTH of 256
+that is 1,175 cycles. The ``refab``, ``refpb`` and ``gap3`` lines run the
+reset sweep for 8,000 cycles at DESKEW_GAP 4 and DESKEW_INTERVAL 30 (3 and 60
+in ``gap3``), and every window must stay within DESKEW_LENGTH and DESKEW_GAP.
+The ``sweeps`` and ``periodic`` lines run three sweeps of 51 windows (codes 0
+to 96 in steps of 4), requested one after another at DESKEW_GAP 4 or
+repeating at DESKEW_GAP 3 and DESKEW_INTERVAL 60. Each sweep must end with
+DESKEW_BUSY low, no DESKEW_FAIL and the codes of the testbench's sweep model,
+within its windows times DESKEW_LENGTH plus the larger of DESKEW_GAP and the
+line bound plus the reopen and 3 cycles (59,007 cycles).
+
+``deskew_bank0_stream_large`` streams single-line row hits to bank 0 of every
+port, with at most four bursts open per port and a 4-line read of another row
+of bank 0 every 300 cycles, in REFpb mode at URGENT 1 and tREFI 1,500 CK.
+Every 1,000 cycles DESKEW_GAP is drawn from 4 to 64 and every port is asked
+for a sweep with the reset values, and one time in three a random channel
+gets an MRS-only update. W_REFI is not defined there, and the
+specification's bound is the progress of one line in every two tREFI. We
+count only the lines queued ahead of the read, the four hits and 4 for each
+conflicting read still open on its port, and give each line one window and
+reopen as well. A read with no other conflicting read open must then end
+within 64 + 8 x (1,000 + 256 + 14) + 18 = 10,242 cycles of its AR.
+
+The ``sched_live_*`` tests of ``bank0.list`` run random single-line reads and
+writes on 3 rows of 3 banks per port of the small build from the reset
+values, on seeds 1 to 4. Every 0 to 8 cycles one register that software may
+write under traffic is written: SCHED0 in half of the writes, with BG_AWARE,
+IDLE_CLOSE and AGE_CAP (16 or more) drawn each time, or else SCHED1, REFRESH,
+DESKEW_LENGTH, DESKEW_GAP or IRQ_ENABLE. The queue checker and the reference
+model judge the run, and BG_AWARE must change at least 10 times.
+
 Runs before and after the refresh and pick mends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -690,6 +727,53 @@ pass there, because its REFpb round leaves enough of tREFI. The five
 and ``txq_offer_cadence_q32`` finds its read served within 244 cycles on
 1997245 at both grant periods. The refresh fault is therefore shown at the top
 level only by the seven ``top_refpb_least_*`` runs of sets 1 and 2.
+
+Runs before and after the bank 0 and BG_AWARE mends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``deskew_bank0_*`` and ``sched_live_*`` tests were run on the RTL before
+the mends of the deskew windows and of the queue checker (``rtl/`` of
+fd4e0c6) and after them (d88eb42), each time with the testbench of 6902172,
+which 874e60c changes only by dropping the xfail marks, through ``make test TESTS='^(deskew_bank0|sched_live)' SIM_JOBS=2``. The
+cycles are those of the whole run, up to the stop where a run was stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - fd4e0c6
+     - d88eb42
+     - Cycles on fd4e0c6
+     - Cycles on d88eb42
+   * - ``deskew_bank0_refab_small``, ``_refpb_small``, ``_gap3_small``
+     - fail, the first read of bank 0 still open 1,176 cycles after its AR
+       (bound 1,175), with 30 windows and no host ACT to bank 0
+     - pass, reads at worst 171 to 231 cycles
+     - 1,509
+     - 8,397 to 8,407
+   * - ``deskew_bank0_sweeps_small``, ``_periodic_small``
+     - fail, a read of bank 0 still open 1,176 cycles after its AR in the
+       first sweep, with 29 windows and one host ACT to bank 0
+     - pass, reads at worst 168 and 208 cycles, sweeps in 4,360 to 4,725
+       cycles
+     - 1,508
+     - 13,858 and 14,060
+   * - ``deskew_bank0_stream_large``
+     - fail, a 4-line read of port 6 still open 10,342 cycles after its AR
+       (limit 10,242), with 151 windows
+     - pass, reads at worst 425 cycles
+     - 15,724
+     - 7,209
+   * - ``sched_live_s1_small`` to ``_s4_small``
+     - fail, assertion ``a_cand_loaded_partner`` alone, 7 to 24 times from
+       cycles 355 to 986 on, with every read right
+     - pass
+     - 3,505 to 3,567
+     - 3,476 to 3,541
+
+Every test fails before the mends and passes after them. Before them a
+window of port 0 came about every 40 cycles, and the stopped reads of the
+small build had seen at most one host ACT to bank 0 in all those windows.
 
 Release soak
 ~~~~~~~~~~~~
