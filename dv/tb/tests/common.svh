@@ -153,6 +153,7 @@ task automatic run_named_test(string name);
     "aged_pick": test_aged_pick();
     "deskew_bank0": test_deskew_bank0();
     "deskew_bank0_stream": test_deskew_bank0_stream();
+    "deskew_bank0_scan": test_deskew_bank0_scan();
     "sched_live": test_sched_live();
     "probe": test_probe();
     "read_beside_writes": test_read_beside_writes();

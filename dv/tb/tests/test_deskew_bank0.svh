@@ -61,7 +61,9 @@ task automatic bank0_read_thread(int port, int id, int reserved, int bound);
 endtask
 
 // One sweep of a port, polled in TRAIN_STATUS from its request, or from
-// its first busy reading where it starts after DESKEW_INTERVAL. Every window
+// its first busy reading where it starts after DESKEW_INTERVAL. The poll
+// can miss an interval shorter than about 8 cycles, which then joins two
+// sweeps into one reading. Every window
 // may take DESKEW_LENGTH, and the next one starts at most the larger of
 // DESKEW_GAP and turn cycles after its release.
 task automatic bank0_timed_sweep(int port, deskew_sweep_t sweep, group_eye_t eyes[DESKEW_GROUPS],
@@ -418,4 +420,148 @@ task automatic test_deskew_bank0_stream();
   print_row_bus("bank 0 stream", start, cycle);
   err_count(EVT_REFRESH_ALARM, alarms);
   if (alarms != 0) tb_fail($sformatf("REFRESH_ALARM count %0d", alarms));
+endtask
+
+// Next log entry of a PC's bank 0 from an index on, of one kind and, for an
+// ACT, of the reserved row or any other. Returns the index after it, or -1.
+function automatic int bank0_next_command(int channel, int pc, cmd_kind_e kind, int reserved,
+                                          int from_index);
+  for (int k = from_index; k < decoders[channel].log.size(); k++) begin
+    cmd_entry_t e;
+    e = decoders[channel].log[k];
+    if (e.kind == kind && e.pc == pc && e.bank == 0 && (kind != DEC_ACT || int'(e.row) == reserved))
+      return k + 1;
+  end
+  return -1;
+endfunction
+
+// Port 0 trains on row 6904 with the reset sweep at DESKEW_GAP 0, the least
+// value the register takes. After each window's ACT one read of bank 0 goes
+// out a number of cycles later that grows by one per window from 0 to 47,
+// so some reads are inserted in the last cycles of a hold and some just
+// after its release. Every eighth window an MRS-only update of the channel
+// is requested right at its closing PREpb, and a read goes out with it.
+// Each read must end within the bound of test_deskew_bank0, with 60 cycles
+// added for every update requested during its wait, the command-bus stall
+// that an MRS-only update may cause. +GAP, +UPDATE_EVERY and +CYCLES
+// change the settings.
+task automatic test_deskew_bank0_scan();
+  group_eye_t eyes[DESKEW_GROUPS];
+  deskew_sweep_t sweep;
+  axi_burst reads[$];
+  longint updates_at[$];
+  timing_t t;
+  bit [31:0] value;
+  int gap;
+  int update_every;
+  int run_cycles;
+  int reserved;
+  int length;
+  int age_cap;
+  int bound;
+  int index;
+  int offset;
+  int windows;
+  int mr5;
+  int worst;
+  int over;
+  longint start;
+
+  gap = 0;
+  update_every = 8;
+  run_cycles = 8000;
+  reserved = 6904;
+  length = 256;
+  void'($value$plusargs("GAP=%d", gap));
+  void'($value$plusargs("UPDATE_EVERY=%d", update_every));
+  void'($value$plusargs("CYCLES=%d", run_cycles));
+
+  train_model_setup();
+  reset_dut();
+  init_zeroed(-1);
+  apb.write(REG_REFRESH, refresh_value(1, 4, 0, 0, 0));
+  foreach (eyes[g]) eyes[g] = make_eye(0, 255, 0, 255);
+  set_port_eyes(0, eyes);
+  enable_train_row(0, reserved);
+  sweep = '{low: 0, high: 255, step: 1, coarse: 16};
+  set_deskew_sweep(sweep, length, gap);
+  foreach (masters[p]) masters[p].set_backpressure(0, 100, 0, 0);
+  apb.read(REG_SCHED0, value);
+  age_cap = int'(value[7:0]);
+  t = channel_timing[0];
+  bound = read_burst_bound(t, age_cap, 1) + length + bank0_reopen(t);
+
+  index = decoders[0].log.size();
+  start = cycle;
+  offset = 0;
+  windows = 0;
+  mr5 = 0;
+  apb.write(REG_TRAIN_CTRL, 32'(1) << TRAIN_DESKEW_REQ_SHIFT);
+
+  // One read per window, at a growing offset from its ACT
+  while (cycle - start < run_cycles) begin
+    int next;
+    next = bank0_next_command(0, 0, DEC_ACT, reserved, index);
+    if (next < 0) begin
+      @(posedge clk);
+      if (cycle - start > run_cycles / 2 && windows == 0) break;
+      continue;
+    end
+    index = next;
+    windows++;
+    if (update_every > 0 && windows % update_every == 0) begin
+      while (bank0_next_command(0, 0, DEC_PREPB, reserved, index) < 0) @(posedge clk);
+      index = bank0_next_command(0, 0, DEC_PREPB, reserved, index);
+      mr5++;
+      reads.push_back(read_line(
+                      0, dram_addr(0, 0, bank0_row(reserved), $urandom_range(15)), windows % 16));
+      apb.write(reg_mr(0, 5), 32'(mr5));
+      apb.write(REG_UPDATE, 32'(1));
+      updates_at.push_back(cycle);
+    end else begin
+      repeat (offset) @(posedge clk);
+      reads.push_back(read_line(
+                      0, dram_addr(0, 0, bank0_row(reserved), $urandom_range(15)), windows % 16));
+      offset = (offset + 1) % 48;
+    end
+  end
+  apb.write(REG_DESKEW_INTERVAL, 0);
+  wait_status(32'(1) << STATUS_UPDATE_BUSY_SHIFT, 0, 50_000, "updates", 0);
+
+  // Each read against its bound, waiting no longer than the largest one
+  worst = 0;
+  over  = 0;
+  foreach (reads[k]) begin
+    int limit;
+    int waited;
+    while (!reads[k].done && (reads[k].t_addr < 0 || cycle - reads[k].t_addr <= bound +
+                              60 * updates_at.size()))
+    @(posedge clk);
+    limit = bound;
+    foreach (updates_at[u])
+    if (reads[k].t_addr >= 0 && updates_at[u] >= reads[k].t_addr &&
+        (!reads[k].done || updates_at[u] <= reads[k].t_done))
+      limit += 60;
+    waited = reads[k].done ? int'(reads[k].t_done - reads[k].t_addr) : int'(cycle - reads[k].t_addr);
+    if (waited > worst) worst = waited;
+    if (!reads[k].done || waited > limit) begin
+      over++;
+      if (over <= 5)
+        tb_fail($sformatf(
+                "%s (bank 0): AR at cycle %0d, %s %0d cycles later, limit %0d",
+                reads[k].describe(),
+                reads[k].t_addr,
+                reads[k].done ? "last beat" : "still open",
+                waited,
+                limit
+                ));
+    end
+  end
+  if (over > 0) allow_open_at_end("a read of bank 0 was over its bound");
+  if (channels[0].mr_value(5) != 8'(mr5))
+    tb_fail($sformatf("MR5 of the channel model %0d, want %0d", channels[0].mr_value(5), mr5));
+  $display(
+      "tb_hbmc: bank 0 scan at DESKEW_GAP %0d: %0d windows, %0d reads, %0d MRS-only updates, worst %0d cycles from AR to the last beat, bound %0d, %0d over",
+      gap, windows, reads.size(), updates_at.size(), worst, bound, over);
+  if (windows < 40) tb_fail($sformatf("only %0d windows ran beside the reads", windows));
 endtask
