@@ -592,7 +592,17 @@ to 96 in steps of 4), requested one after another at DESKEW_GAP 4 or
 repeating at DESKEW_GAP 3 and DESKEW_INTERVAL 60. Each sweep must end with
 DESKEW_BUSY low, no DESKEW_FAIL and the codes of the testbench's sweep model,
 within its windows times DESKEW_LENGTH plus the larger of DESKEW_GAP and the
-line bound plus the reopen and 3 cycles (59,007 cycles).
+line bound plus the reopen and 3 cycles (59,007 cycles). ``gap0`` runs the
+requested sweeps at DESKEW_GAP 0, the least value the register takes.
+
+``deskew_bank0_scan_small`` runs the reset sweep at DESKEW_GAP 0 and sends one
+read of bank 0 per window, at an offset from the window's ACT that grows by
+one cycle per window from 0 to 47. Some reads are thus inserted in the last
+cycles of a hold and some just after its release. At the closing PREpb of
+every eighth window it requests an MRS-only update of the channel and sends a
+read beside it. Each read must end within the bound above plus 60 cycles for
+every update requested during its wait, the command-bus stall that an
+MRS-only update may cause.
 
 ``deskew_bank0_stream_large`` streams single-line row hits to bank 0 of every
 port, with at most four bursts open per port and a 4-line read of another row
@@ -758,6 +768,17 @@ cycles are those of the whole run, up to the stop where a run was stopped.
        cycles
      - 1,508
      - 13,858 and 14,060
+   * - ``deskew_bank0_gap0_small``
+     - fail, as ``_sweeps_small``
+     - pass, reads at worst 168 cycles, sweeps in 4,423 to 4,549 cycles
+     - 1,508
+     - 13,858
+   * - ``deskew_bank0_scan_small``
+     - fail, 37 of 188 reads past their limits, the worst still open 7,871
+       cycles after its AR
+     - pass, reads at worst 164 cycles beside 113 windows and 14 updates
+     - 26,239
+     - 8,328
    * - ``deskew_bank0_stream_large``
      - fail, a 4-line read of port 6 still open 10,342 cycles after its AR
        (limit 10,242), with 151 windows
@@ -771,7 +792,9 @@ cycles are those of the whole run, up to the stop where a run was stopped.
      - 3,505 to 3,567
      - 3,476 to 3,541
 
-Every test fails before the mends and passes after them. Before them a
+Every test fails before the mends and passes after them. The ``gap0`` and
+``scan`` lines were added after the mends, and their runs before them took
+the test file of 6898869 into the same copy. Before them a
 window of port 0 came about every 40 cycles, and the stopped reads of the
 small build had seen at most one host ACT to bank 0 in all those windows.
 
