@@ -873,6 +873,82 @@ the test file of 6898869 into the same copy. Before them a
 window of port 0 came about every 40 cycles, and the stopped reads of the
 small build had seen at most one host ACT to bank 0 in all those windows.
 
+Runs before and after the window's pass counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window's pass counts (d3616d7) were run against an exported copy of the
+RTL before them (68d2780), with the testbench of d3616d7, through
+``make test TESTS='...' SIM_JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - 68d2780
+     - d3616d7
+   * - ``txq_read_beside_writes_q64``, ``_q32``
+     - fail, the read held off for the whole 2,700-cycle stream in each of
+       three rounds
+     - pass, the read done 33 to 35 cycles after its insert
+   * - ``txq_window_partner_slow_q64``
+     - fail, the read of SID 1 done 503, 3,311 and 2,612 cycles after its
+       pick and held off for 4,000 cycles in one round
+     - pass, 38 to 44 cycles after its pick
+
+``txq_bg_aware_toggle_q64`` and ``_q32``, which write BG_AWARE every 1 to 12
+cycles under random traffic, failed at ``a_cand_loaded_partner`` (12 and 21
+times) with the queue checker of fd4e0c6 and pass with that of 68d2780.
+
+To tell the window's part in the aged-request runs above from that of the
+pick and the ACT choice, the ``top_aged_*`` tests of the small build and the
+two large read tests were also run on a copy of d88eb42 whose
+``rtl/txq/chw_txq_window.sv`` is that of fd4e0c6. There the small tests
+still fail, the reads served only after the stream (1,063 to 1,188 cycles
+from AR to the last beat, the write 1,001 cycles from W to its first WR),
+and ``a_cand_passed`` fires 945 to 1,089 times in each, while
+``top_aged_read_writes_large`` and ``_p7_large`` pass at 99 and 98 cycles.
+The small build's case thus needs the window's pass counts, and the large
+build's case the mend of the ACT choice.
+
+The scheduler and performance tests (``sched_*`` and ``top_perf_*``, 54
+runs) passed on both revisions but for the known failures, and
+``top_perf_random_small`` passed after the change. Their run lengths moved
+by at most 6.3% either way (``sched_mix_small`` 3,755 and 3,517 cycles,
+``sched_mix_large`` 2,519 and 2,672).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - 68d2780
+     - d3616d7
+   * - ``top_perf_sequential_small``, % of peak per port
+     - 94.8, 94.4
+     - 93.1, 92.9
+   * - ``top_perf_sequential_large``, % of peak
+     - 96.1 to 96.2
+     - 95.5 to 96.0
+   * - ``top_perf_random_small``, % of the activate bound
+     - 90.4, 89.9
+     - 90.4, 90.2
+   * - ``top_perf_random_s2_small``, % of the activate bound
+     - 90.6, 91.1
+     - 90.5, 91.0
+   * - ``top_perf_random_large``, % of the activate bound
+     - 92.4 to 94.3
+     - 91.8 to 94.3
+   * - ``top_perf_random_s2_large``, % of the activate bound
+     - 93.2 to 94.5
+     - 92.5 to 94.1
+
+A register limit of three passes instead of two gave the figures of 68d2780
+in the small build, so ``top_perf_random_small`` missed its target again,
+and was not taken. Synthesis of ``chw_txq`` alone at the large build's
+parameters (the settings of ``make synth-units``, one thread) met 2083 ps
+with 44 ps to spare on d88eb42 and with 37 ps with the old window in its
+place. The window's latest path, from the read insert port into a candidate
+register, had 44.1 ps and 48.1 ps of slack.
+
 Release soak
 ~~~~~~~~~~~~
 
