@@ -1559,9 +1559,23 @@ task automatic run_saturated(int cycles, int span_lines, output real rate[NUM_PO
   rate[p] = real'(masters[p].beats_read + masters[p].writes_done - start[p]) / real'(cycles);
 endtask
 
+// Longest wait from the release of one window to the ACT of the next under
+// saturated traffic, in cycles. The next hold starts within the larger of
+// DESKEW_GAP and the queue's line bound beside the other queue plus the
+// reopen of bank 0 and 3 cycles, or DESKEW_INTERVAL later at the end of a
+// sweep. The ACT comes within DESKEW_LENGTH of the hold, and one REFab may
+// hold the window's ACT back by the REFab latency.
+function automatic int periodic_window_wait(timing_t t, int age_cap, int length, int gap,
+                                            int interval);
+  int turn;
+  turn = beside_line_bound(t, age_cap) + bank0_reopen(t) + 3;
+  return interval + larger(gap, turn) + length + ceil_div(refab_latency(t), 3);
+endfunction
+
 // Periodic windows under saturated random traffic: nothing lost, reads
-// equal the reference, windows bounded and apart; the bandwidth cost is
-// printed
+// equal the reference, windows bounded and apart, every wait between two
+// windows within periodic_window_wait, and at least as many windows during
+// the traffic as that wait guarantees; the bandwidth cost is printed
 task automatic test_train_deskew_periodic();
   group_eye_t eyes[MAX_PORTS][DESKEW_GROUPS];
   group_eye_t eye;
@@ -1573,6 +1587,15 @@ task automatic test_train_deskew_periodic();
   int length;
   int gap;
   int window_cycles;
+  int age_cap;
+  int interval;
+  int window_wait;
+  int during;
+  int least;
+  longint longest_wait;
+  bit [31:0] value;
+  longint request_cycle;
+  longint traffic_end;
   real rate_off[NUM_PORTS];
   real rate_on[NUM_PORTS];
   real total_off;
@@ -1607,13 +1630,19 @@ task automatic test_train_deskew_periodic();
   // Without windows, then with a sweep on every port and periodic ones
   run_saturated(window_cycles, 2048, rate_off);
   foreach (channels[c]) start[c] = decoders[c].log.size();
-  apb.write(REG_DESKEW_INTERVAL, 1500);
+  apb.read(REG_SCHED0, value);
+  age_cap = int'(value[7:0]);
+  interval = 1500;
+  window_wait = periodic_window_wait(channel_timing[0], age_cap, length, gap, interval);
+  apb.write(REG_DESKEW_INTERVAL, interval);
+  request_cycle = cycle;
   apb.write(REG_TRAIN_CTRL, all_ports_mask() << TRAIN_DESKEW_REQ_SHIFT);
   foreach (masters[p]) begin
     masters[p].submit(make_burst(p, 1, 1, dram_addr(p, 0, row, 0), 0));
     masters[p].submit(make_burst(p, 0, 2, dram_addr(p, 0, row, 0), 1));
   end
   run_saturated(2 * window_cycles, 2048, rate_on);
+  traffic_end = cycle;
   apb.write(REG_DESKEW_INTERVAL, 0);
   wait_idle(200_000, "saturated traffic");
   wait_train_idle(200_000, "last periodic sweep");
@@ -1632,12 +1661,31 @@ task automatic test_train_deskew_periodic();
     check_windows(p, windows, length, gap, "periodic", longest, shortest_gap, longest_span, 1);
     // What a window writes with write DBI on is left to the sweep
     if (!mr0[1]) check_pattern_stored(p, row, "periodic");
-    $display("tb_hbmc: periodic, port %0d: %0d windows, longest %0d cycles, shortest gap %0d, longest hold of normal columns %0d, %0.3f lines per cycle without windows, %0.3f with",
-             p, windows.size(), longest, shortest_gap, longest_span, rate_off[p], rate_on[p]);
-    if (windows.size() <= want.windows)
+    // A sweep here can outlast the traffic while the queue keeps bank 0
+    // busy, so the windows are held to the waits that the specification
+    // bounds rather than to a count of sweeps
+    during = 0;
+    longest_wait = 0;
+    foreach (windows[i]) begin
+      longint waited;
+      if (windows[i].act_half < traffic_end * HALVES_PER_CYCLE) during++;
+      if (i == 0 || windows[i-1].close_half < 0) continue;
+      waited = (windows[i].act_half - windows[i-1].close_half) / HALVES_PER_CYCLE;
+      if (waited > longest_wait) longest_wait = waited;
+      if (waited > window_wait)
+        tb_fail($sformatf(
+                "periodic: port %0d window at T%0d comes %0d cycles after the release of the one before, limit %0d",
+                p, windows[i].act_half / 2, waited, window_wait));
+    end
+    least = int'((traffic_end - request_cycle) / window_wait);
+    if (least > want.windows) least = want.windows;
+    $display("tb_hbmc: periodic, port %0d: %0d windows, %0d of them during the traffic (at least %0d, one sweep takes %0d), longest %0d cycles, shortest gap %0d, longest wait after a release %0d (limit %0d), longest hold of normal columns %0d, %0.3f lines per cycle without windows, %0.3f with",
+             p, windows.size(), during, least, want.windows, longest, shortest_gap, longest_wait,
+             window_wait, longest_span, rate_off[p], rate_on[p]);
+    if (during < least)
       tb_fail($sformatf(
-              "periodic: port %0d had %0d windows, one sweep takes %0d", p, windows.size(),
-              want.windows));
+              "periodic: port %0d had %0d windows in %0d cycles of traffic, the waits guarantee %0d",
+              p, during, traffic_end - request_cycle, least));
   end
   $display("tb_hbmc: deskew bandwidth cost %0.1f%% (%0.3f lines per cycle without windows, %0.3f with, sweep every %0d cycles)",
            100.0 * (total_off - total_on) / total_off, total_off, total_on, 1500);
