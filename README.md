@@ -73,7 +73,7 @@ and the reference model every response in all of them. A test name ending in
 | Partial writes by read-modify-write that never store poison, and an optional fill of the configured capacity at initialization | `chw_txq`, `chw_axi_wbuf`, `chw_recfg_lane` | `top_rmw_fill_*`, `top_rmw_nofill_*`, `top_poison_partial_*` |
 | Exclusive monitor of eight reservations, ordered at insertion into the queue | `chw_excl_monitor` | `top_exclusive_*` |
 | DECERR beyond the configured capacity and on the reserved training row | `chw_addr_map`, `chw_axi_port` | `top_random_*`, `top_apb_*`, `top_train_reserved_row_*` |
-| FR-FCFS pick in two registered stages with an age cap, bank-group-aware row hits, open page with auto-precharge on a known conflict, the oldest aged request of a queue picked within the specification's bound whatever the window's cadence | `chw_txq` (`chw_txq_offer`, `chw_txq_page`, `chw_txq_window`, `chw_txq_pick`) | `sched_storm_*`, `sched_mix_*`, `sched_starve_*`, `top_pickq_hits_*`, `top_review_ap_hit_*`, `aged_pick_*` |
+| FR-FCFS pick in two registered stages with an age cap, bank-group-aware row hits, open page with auto-precharge on a known conflict, the oldest aged request of a queue picked within the specification's bound whatever the window's cadence, and aged reads and aged writes taking turns beside a steady stream of the other kind | `chw_txq` (`chw_txq_offer`, `chw_txq_page`, `chw_txq_window`, `chw_txq_pick`) | `sched_storm_*`, `sched_mix_*`, `sched_starve_*`, `top_pickq_hits_*`, `top_review_ap_hit_*`, `aged_pick_*`, `top_aged_*` |
 | Legal commands: truth-table pin encoding, ACT over 1.5 CK with nothing inside it, row commands other than PRE on rising edges, Table 32 pairings, APAR on every half-slot | `chw_slot_pack` (`chw_row_place`, `chw_col_place`, `chw_cmd_encode`) | every top-level test; `top_grant_spill_*`, `top_points_rfm_pairs_small` |
 | Timers in half-CK units with the rounding of tRAS, tRTP, tWR and tRP, a rolling tFAW window, tRREFD across PCs | `chw_bank_timer`, `chw_chan_timer`, `chw_cmd_timer_table` | `top_timing_tras_trp_*`, `top_timing_twr_trp_*`, `top_timing_tfaw_*` |
 | Auto-precharge starting RTP after RD, or WL+2+WR after WR | `chw_bank_timer` | `top_grant_ap_reopen_*` |
@@ -272,25 +272,6 @@ a test, a probe, or a review of the design or of its tests.
   because each port counts at most 7 waiting requests, as the register
   document states. At the top level `top_map_check_back_to_back_*` sends runs
   of up to three, and the register bench runs of 2, 10 and 16.
-- `top_perf_random_small` fails (marked xfail). On the final RTL port 1
-  reaches 89.9% of the activate bound against the 90% target on seed 1 (port
-  0 90.4%), while seed 2 (`top_perf_random_s2_small`) passes at 90.6% and
-  91.1%. On 8cce741 seed 1 gave just under 90% (printed 90.0%) and 91.9%,
-  and seed 2 88.0% and 89.9%. On 1f82f84 (RTL of c85accb)
-  they gave 89.5% and 91.7%, and 87.6% and 89.6%, and on revision 0bad4ae,
-  with the RTL of 05ebae8 and an earlier testbench, 91.9% and 90.3%, and
-  90.1% and 90.9%. What
-  moved the figure was not traced, and the small build has no margin on
-  this target. With the
-  two-stage pick a request waits a cycle longer from insert to pick and P1
-  ranks the ACT offers by a readiness copy a cycle old, while 32
-  reorder-buffer rows per port bound the reads in flight. The one-stage pick
-  gave 90.5% and 93.0% on this seed. Three rebalancings were tried: an ACT
-  offer straight from the insert cost sequential reads, P1 ranking by the
-  current readiness puts a 64-to-1 bank select per entry in front of the age
-  matrix, and an ACT readiness a cycle longer in the bank timer reached
-  exactly 90.0% but broke a bank-timer assertion. The large build keeps
-  92.1% to 94.3% on both seeds.
 - On a device that ignores RFM at RAADEC 1, a hammered bank gets one used
   ACT per relief REFab, and `top_relief_norfm_*` measure a worst read wait
   of up to 3,714 cycles from AR to first beat at RAAMMT 255 (design review,
@@ -436,24 +417,6 @@ a test, a probe, or a review of the design or of its tests.
   parameter of three refresh modules with the same default, and the refresh
   proofs set it to 0, so they prove the REFpb and REFab choice at a limit
   below the specification's F.
-- The issue window can pass over its oldest waiting line for longer than the
-  specification's drain of WINDOW_DEPTH lines after a pick. Beside a busy
-  candidate register the other register loads only a line that can follow
-  it 2 CK later, so while such partners keep coming and the two registers
-  stay out of step, a line of another SID waits. With column grants every
-  sixth cycle, the registers three cycles apart, `txq_window_partner_slow_q64`
-  (xfail) sees a read wait 503 to over 4,000 cycles after its pick; grants
-  every second cycle, or in the pattern of a PC's column slots, give 4 to 78
-  cycles. Whether the command packer can grant in the slow pattern was not
-  shown, and no top-level test hangs. An assertion that allows at most
-  WINDOW_DEPTH - 1 other lines past the oldest waiting slot also failed in
-  `txq_rmw_q64`, `txq_reset_q64`, `sched_storm_close1_small` and
-  `sched_storm_age4_small`, so the passes occur in ordinary traffic and the
-  drain term of the specification's bound W does not hold in general. That
-  assertion is not in the checker. A mend that holds a freeing register empty
-  after three passes served the slow case within 47 cycles but cost 1.1
-  points of the activate bound on one port of each large-build random-read
-  seed, and was not taken.
 - `refresh_round_limit_commit*` fail (marked xfail). For three cycles after a
   commit that changes tREFI or a term of the round limit F, the REFpb/REFab
   choice compares the new tREFI with the F still summed from the previous
@@ -464,3 +427,28 @@ a test, a probe, or a review of the design or of its tests.
   four cycles after such a commit passed these tests, but the large build's
   synthesis estimate then missed 480 MHz by 135 ps instead of 74 ps, on the
   queue's unchanged page-to-offer path, so it was not taken.
+- The issue window lets a later line pass a waiting line up to three times,
+  and a line in a candidate register twice, before it is served. The sixth
+  term of the wait bound W (the drain of WINDOW_DEPTH lines) was not derived
+  again for these passes. No run has failed the queue checker's
+  `a_read_starve_bound`, which asserts W.
+- `a_read_starve_bound` also leaves out the reopen of bank 0 after a deskew
+  window's PREpb, which the specification adds to the wait of a request to
+  bank 0 (ceil((tRP + tRCD) / 3), 14 cycles with the standard set). It has
+  not fired in any run, but a run could fail it where the specification's
+  bound holds.
+- The periodic deskew tests (`top_train_deskew_periodic_*`) check each
+  window against the specification's longest wait after a release, with one
+  limit for the gaps inside a sweep and between sweeps, so inside a sweep
+  the limit is DESKEW_INTERVAL looser than the specification's. With the
+  large build's line bound of 4,142 cycles the specification guarantees only
+  two windows in the tests' 12,000 cycles of traffic, so the count they check
+  is weak. Under saturated traffic that includes bank 0 a DBI sweep of 65
+  windows now takes all of that time, where it took half before windows
+  waited for the queue's turn at bank 0.
+- In the large build at tREFI 1,500 CK the specification's bound for a
+  request to bank 0 beside deskew windows rests on the progress bound,
+  128,064 cycles with the standard set, which would not have caught the
+  43,040-cycle wait that `deskew_bank0_stream_large` was written for. The
+  test checks a tighter limit derived from the same rule that counts only
+  the lines queued ahead of the read.
