@@ -4,6 +4,11 @@
 # Usage: tools/equiv.sh [-G NAME=VALUE]... TOP OUTDIR FILELIST...
 # OUTDIR is the folder of tools/pnr.sh, with routed.v and the stage files.
 # EQUIV_NETLIST names another netlist of OUTDIR (synth/TOP.v, say).
+# EQUIV_RESET=NAME=LEVEL starts both sides from that reset, held for
+# EQUIV_RESET_CYCLES clocks (3). EQUIV_GLITCH_CHECK=off drops eqcheck's
+# control rule, which looks for pulses on clocks and clears. EQUIV_STAGES=few
+# keeps the read, merged and mapped stages of the ladder, and a list of stage
+# names keeps those. EQUIV_MEMORY_GB bounds the checker's memory.
 set -euo pipefail
 
 params=()
@@ -50,6 +55,24 @@ rm -rf "$work"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v"
 cp -r "$out/stages" "$work/in/stages"
+
+# A shorter ladder of stages, for designs whose every stage does not fit
+# into memory. The ladder file lists the stages in order, so the lines of
+# the others are dropped, and the checker proves each remaining step anew.
+if [ -n "${EQUIV_STAGES:-}" ]; then
+  ladder=$work/in/stages/ladder.txt
+  [ -f "$ladder" ] || die "no ladder.txt in $out/stages"
+  stages=$EQUIV_STAGES
+  [ "$stages" = few ] && stages="read merged mapped"
+  keep="|$(echo "$stages" | tr ' ,' '||')|"
+  awk -F'\t' -v keep="$keep" '$1 != "stage" || index(keep, "|" $2 "|")' "$ladder" >"$ladder.new"
+  for stage in $(awk -F'\t' '$1 == "stage" && !index(keep, "|" $2 "|") {print $3}' keep="$keep" "$ladder"); do
+    rm -f "$work/in/stages/$stage"
+  done
+  mv "$ladder.new" "$ladder"
+  kept=$(awk -F'\t' '$1 == "stage"' "$ladder" | wc -l)
+  [ "$kept" -gt 0 ] || die "EQUIV_STAGES '$stages' names no stage of the ladder"
+fi
 
 lists=()
 for list in "$@"; do
@@ -102,6 +125,27 @@ threads: ${EQUIV_THREADS:-2}
 report_json: result.json
 log_file: eqcheck.log
 JOB
+# What the job assumes beyond the units' check, one plain line each, for the
+# layout report
+: >"$work/limits.txt"
+if [ -n "${EQUIV_RESET:-}" ]; then
+  reset_name=${EQUIV_RESET%%=*}
+  reset_level=${EQUIV_RESET#*=}
+  case $reset_level in
+    0 | 1) ;;
+    *) die "EQUIV_RESET must read NAME=0 or NAME=1" ;;
+  esac
+  printf 'reset: {%s: %s}\nreset_cycles: %s\n' "$reset_name" "$reset_level" \
+    "${EQUIV_RESET_CYCLES:-3}" >>"$work/job.yaml"
+  echo "from reset" >>"$work/limits.txt"
+fi
+if [ "${EQUIV_GLITCH_CHECK:-on}" = off ]; then
+  echo "control_rule: off" >>"$work/job.yaml"
+  echo "no glitch check" >>"$work/limits.txt"
+fi
+if [ -n "${EQUIV_MEMORY_GB:-}" ]; then
+  echo "budget_rss_gb: $EQUIV_MEMORY_GB" >>"$work/job.yaml"
+fi
 
 echo "equiv $top: $(basename "$netlist") against the RTL, golden_x $golden_x, log $work/eqcheck.out"
 status=0
