@@ -196,9 +196,11 @@ equiv-%:
 # skipped as well. The sign-off report at the end is taken in full.
 pnr_small_build_settings := GPL_TIMING_DRIVEN=0 SKIP_REPORT_METRICS=1 SKIP_LAST_GASP=1 SKIP_INCREMENTAL_REPAIR=1
 
-# The whole small build's equivalence check has given no answer within 30
-# minutes, so it gets two hours on six threads
-pnr_small_build_equiv := EQUIV_BUDGET_S=7200 EQUIV_THREADS=6
+# In the whole small build the reset synchronizer's register drives every
+# clear, and the checker pairs a register that drives clears only with its
+# glitch check off. Its hints hold every stage of synthesis, and at this size
+# those do not fit in memory together, so the check keeps three of them.
+pnr_small_build_equiv := EQUIV_GLITCH_CHECK=off EQUIV_STAGES=few EQUIV_MEMORY_GB=6 EQUIV_BUDGET_S=3600
 
 pnr-small-build:
 	$(pnr_small_build_settings) tools/pnr.sh $(call synth_params,$(SMALL_BUILD)) $(TOP) $(BUILD)/pnr/$(TOP)_small $(RTL_LIST)

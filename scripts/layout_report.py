@@ -71,7 +71,8 @@ def read_route_violations(path):
 
 
 def read_equivalence(folder):
-    """Verdict of the equivalence check, and whether x of the RTL was left free."""
+    """Verdict of the equivalence check, whether x of the RTL was left free, and
+    what else the job assumed."""
     result = folder / "result.json"
     job = folder / "job.yaml"
     for path in (result, job):
@@ -83,10 +84,14 @@ def read_equivalence(folder):
         raise ReportError(f"{result}: {error}") from error
     if "verdict" not in outcome or "exit_code" not in outcome:
         raise ReportError(f"{result} has no verdict or exit code")
-    golden_x = re.search(r"^golden_x: (\w+)$", job.read_text(), re.MULTILINE)
+    text = job.read_text()
+    golden_x = re.search(r"^golden_x: (\w+)$", text, re.MULTILINE)
     if not golden_x:
         raise ReportError(f"{job} has no golden_x line")
-    return outcome["verdict"], outcome["exit_code"], golden_x[1]
+    limits_file = folder / "limits.txt"
+    limits = limits_file.read_text().split("\n") if limits_file.is_file() else []
+    limits = [line for line in limits if line]
+    return outcome["verdict"], outcome["exit_code"], golden_x[1], limits
 
 
 ELAPSED = re.compile(
@@ -125,7 +130,7 @@ def report(run):
     figures = read_signoff(run / "flow" / "reports" / base / "6_signoff.rpt")
     violations = read_route_violations(run / "flow" / "logs" / base / "5_2_route.json")
     stages = read_stage_times(run / "flow" / "logs" / base)
-    verdict, exit_code, golden_x = read_equivalence(run / "equiv")
+    verdict, exit_code, golden_x, limits = read_equivalence(run / "equiv")
 
     rows = [
         ("cells", f"{figures['cells']}"),
@@ -144,7 +149,8 @@ def report(run):
         rows.append((f"{corner} port clock latency (ps)", f"{port_early:.1f} to {port_late:.1f}"))
     rows.append(("router DRC violations", f"{violations}"))
     rows.append(("unrouted nets", f"{figures['unrouted']}"))
-    rows.append(("equivalence", f"{verdict.lower()}, exit {exit_code}, x of the RTL {golden_x}"))
+    equivalence = f"{verdict.lower()}, exit {exit_code}, x of the RTL {golden_x}"
+    rows.append(("equivalence", ", ".join([equivalence] + limits)))
     total = sum(wall for _, wall, _ in stages)
     peak = max(memory for _, _, memory in stages)
     rows.append(("layout wall time, peak memory", f"{minutes(total)}, {peak:.0f} MB"))
