@@ -3026,14 +3026,22 @@ four threads for ``chw_slot_pack`` at the large build's parameters, the
 slowest unit to prove, which has taken from 8 minutes to nearly an hour
 depending on the layout.
 
-Every unit netlist is decided, but the whole small build has not been. Its
-layout of revision 05ebae8 was made again for its second full check, which had two
-hours on six threads and ended with no answer. The checker compared 2,432
-outputs and 7,208 macro pins over 91,053 and 84,160 stored bits, found no
-relation between the registers of the two sides, and proposed that the
-reset be named, so that neither side may start in a state the other lacks.
-The equivalence script names no reset, because every unit was proved
-without one, and a check with the reset named has not been run. In that unit synthesis removes about 6,800 of the 20,700
+The whole small build has a job of its own (``pnr_small_build_equiv`` in
+the ``Makefile``), which differs from the units' in two ways. At the top the
+register of the reset synchronizer drives the clears of every other register,
+which happens in no unit. The checker relates such a register only with its
+check for pulses on clocks and clears turned off, so this proof does not
+show that the layout keeps glitches away from the clears. The reset tree of
+the layout is built of buffers and inverters behind that one register, and
+the timer checks its recovery and removal at both corners. The hints of the
+check are the stages of synthesis, and for 490,000 cells the checker cannot
+hold them all in memory, so the job keeps three of them (the design as read,
+after merging and after mapping) and the checker proves each step between
+them. With both changes the check takes about 13 minutes on two threads and
+under 4 GB, without naming the reset (see the table). Neither change is
+needed by any unit, so the units keep the plain job.
+
+In ``chw_slot_pack`` at the large build's parameters synthesis removes about 6,800 of the 20,700
 register bits of the reference, 5,764 of them as constants and about 1,050 as
 twins of other registers, and the checker reports that it found no relation
 between the registers of the two sides. This already happens on the
@@ -3047,7 +3055,10 @@ with a 60-minute budget on four threads, in 56.5 minutes.
 
 The table lists the checks of the large netlists. They ran on a machine
 shared with layouts and simulations, so the wall times are long for their
-processor times.
+processor times. The checks of the whole small build on fd4e0c6 were run by
+hand, with the job of ``tools/equiv.sh`` changed one key at a time, before
+the script took these settings, and their peak memory is the checker's own
+figure but for the first, which is that of its largest process.
 
 .. list-table::
    :header-rows: 1
@@ -3124,6 +3135,48 @@ processor times.
      - no answer, no relation found between the registers of the two sides
      - 6,981 s (11,126 s of processor time)
      - 12.9 GB
+   * - ``chw_hbmc``, whole small build, synthesized
+     - fd4e0c6
+     - two threads, 120 s, the units' job
+     - no answer, the hints of every stage dropped after a minute
+     - 120 s
+     - 9.1 GB
+   * - ``chw_hbmc``, whole small build, synthesized
+     - fd4e0c6
+     - two threads, reset named, 4 GB cap
+     - no answer, memory ran short while the hints were read
+     - 600 s
+     - 3.6 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - fd4e0c6
+     - two threads, reset named, three stages
+     - no answer, stopped at the reset synchronizer's register
+     - 1,800 s
+     - 4.7 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - fd4e0c6
+     - as above, with plain clears and clocks required
+     - no answer, the same
+     - 1,800 s
+     - 3.8 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - fd4e0c6
+     - two threads, reset named, three stages, no glitch check
+     - pass
+     - 794 s (1,282 s of processor time)
+     - 3.7 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - fd4e0c6
+     - two threads, three stages, no glitch check
+     - pass
+     - 752 s (1,357 s of processor time)
+     - 3.8 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - c006796
+     - two threads, three stages, no glitch check (``make pnr-small-build``)
+     - pass
+     - 731 s (1,390 s of processor time)
+     - 4.4 GB
 
 Gate level
 ~~~~~~~~~~
@@ -3189,14 +3242,16 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On revision 5873388, whose synthesized RTL is that of the final revision
-a51d5ce, ``make gatelevel`` ran once with its own synthesis, which reads the
-platform's wire figures. It gave 486,752 cells (86,584 of them registers)
-and met the clock by 36 ps by its estimate of the layout. ``random`` passed
-with 12,309 cycles, 439,397 bytes compared, the ECC pins of 5,382 write
-bursts checked against the code and no channel model violation, and
-``tb_xstart`` passed. The whole target took 1 minute 35 s. The same run on
-963fe0f, which has the same synthesized RTL, gave the same figures.
+On revision c006796, whose synthesized RTL is that of 4030906, ``make
+gatelevel`` ran once with its own synthesis, which reads the platform's wire
+figures. It gave 494,606 cells (86,447 of them registers) and met the clock
+by 1 ps by its estimate of the layout. ``random`` passed with 14,676 cycles,
+7,746 read beats, 439,397 bytes compared, the ECC pins of 5,384 write bursts
+checked against the code and no channel model violation, and ``tb_xstart``
+passed. The whole target took 2 minutes 37 s at a load average of 15, and
+its largest process peaked at 1.6 GB. On 5873388, before the queue and
+training changes, the same target gave 486,752 cells, met the clock by
+36 ps and ran ``random`` in 12,309 cycles with the same bytes compared.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
@@ -3207,14 +3262,15 @@ Results
 ~~~~~~~
 
 Every unit was synthesized for these runs with the platform's wire figures
-(see Synthesis). ``chw_slot_pack`` at the small build's parameters ran on
-f54975f, and every other run on 5873388. The two revisions differ only in
-``rtl/refresh``, its checker, its unit test and the documents, and the
-constraints and layout settings are the same in both. The files that each
-layout reads on its revision are those of the final revision a51d5ce.
-Slacks
-are the worst, in picoseconds, each corner timed with its own tree, and the
-total negative slack follows where there is any. The clock tree column gives
+(see Synthesis). ``chw_txq``, ``chw_train`` and the whole small build ran
+on c006796, and ``chw_txq`` at the large build's parameters on d88eb42, whose
+``rtl/`` is the same. Both hold the RTL of 4030906, in which the queue, the
+training window and the channel changed. ``chw_slot_pack`` at the small
+build's parameters ran on f54975f, and every other unit on 5873388, and the
+files that these layouts read have not changed since. The constraints and
+layout settings are the same in all of these revisions. Slacks are the
+worst, in picoseconds, each corner timed with its own tree, and the total
+negative slack follows where there is any. The clock tree column gives
 the earliest and latest arrival of ``clk`` at a register, which is also the
 port clock's latency at that corner. The layout cell count includes the clock
 tree, taps, ties and the buffers of timing repair. The wall time, in minutes
@@ -3222,10 +3278,11 @@ and seconds, is the sum of the layout stages as ``scripts/layout_report.py``
 prints it, without synthesis or the equivalence check.
 
 The runs were made two at a time, each with two router threads and two
-synthesis threads (``NUM_CORES=2 SYNTH_THREADS=2``), while other
-simulations and checks kept the load average at 10 to 35 on 8 cores, so the
-wall times are only a rough guide. Every equivalence check had two threads,
-and ``chw_slot_pack`` at the large build's parameters four.
+synthesis threads (``NUM_CORES=2 SYNTH_THREADS=2``, one each for the two
+runs of ``chw_train`` on c006796), while other simulations and checks kept
+the load average at 8 to 35 on 8 cores, so the wall times are only a rough
+guide. Every equivalence check had two threads, and ``chw_slot_pack`` at the
+large build's parameters four.
 
 .. list-table::
    :header-rows: 1
@@ -3327,28 +3384,28 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 4:59
      - ``pnr-chw_slot_pack``
    * - ``chw_train`` (``SID_BITS=0``)
-     - 5873388
-     - 10,304, 14,696
-     - 257.4
-     - 40.0
-     - 344.8
-     - 7.4
-     - 140 to 157, 74 to 85
+     - c006796
+     - 10,322, 14,789
+     - 244.3
+     - 41.5
+     - 334.9
+     - 7.7
+     - 141 to 157, 74 to 85
      - 0, 0
      - pass, x free
-     - 0:31
+     - 1:09
      - ``pnr-chw_train``
    * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - 5873388
-     - 108,721, 124,743
-     - 107.4
-     - 55.9
-     - 659.6
-     - 14.1
-     - 240 to 271, 138 to 166
+     - c006796
+     - 108,691, 126,163
+     - 113.6
+     - 58.5
+     - 671.4
+     - 15.1
+     - 273 to 310, 159 to 187
      - 0, 0
      - pass
-     - 4:56
+     - 4:42
      - ``pnr-chw_txq``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
      - 5873388
@@ -3363,16 +3420,16 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 3:05
      - ``pnr-chw_axi_port``
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - 5873388
-     - 255,460, 311,391
-     - 33.5
-     - 55.8
-     - 619.0
-     - 14.6
-     - 314 to 352, 182 to 211
+     - d88eb42
+     - 256,118, 308,252
+     - 49.7
+     - 58.9
+     - 578.5
+     - 16.0
+     - 359 to 406, 202 to 234
      - 0, 0
      - pass
-     - 15:33
+     - 25:27
      - ``pnr-large-chw_txq``
    * - ``chw_slot_pack`` (``SID_BITS=2``)
      - 5873388
@@ -3423,16 +3480,16 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 2:33
      - ``pnr-large-chw_rdp``
    * - ``chw_train`` (``SID_BITS=2``)
-     - 5873388
-     - 10,304, 14,696
-     - 257.4
-     - 40.0
-     - 344.8
-     - 7.4
-     - 140 to 157, 74 to 85
+     - c006796
+     - 10,322, 14,789
+     - 244.3
+     - 41.5
+     - 334.9
+     - 7.7
+     - 141 to 157, 74 to 85
      - 0, 0
      - pass, x free
-     - 0:42
+     - 0:45
      - ``pnr-large-chw_train``
    * - ``chw_csr`` (``NUM_CHANNELS=4``, ``SID_BITS=2``, ``QUEUE_DEPTH=64``)
      - 5873388
@@ -3459,36 +3516,43 @@ and ``chw_slot_pack`` at the large build's parameters four.
      - 1:33
      - ``pnr-large-chw_recfg``
    * - ``chw_hbmc``, whole small build
-     - 7665a71
-     - 489,212, 596,922
-     - 63.7
-     - 46.0
-     - 668.2
-     - 10.5
-     - 430 to 488, 267 to 308
+     - c006796
+     - 494,606, 606,470
+     - 7.9
+     - 34.7
+     - 641.7
+     - 4.0
+     - 450 to 522, 276 to 323
      - 0, 0
-     - not run
-     - 12:18
-     - ``pnr-small-build``, layout only
+     - pass, x free, no glitch check
+     - 17:02
+     - ``pnr-small-build``
 
-Every run meets every layout check, and every unit's routed netlist was
-proved equal to its RTL. The smallest setup margin at WC is 33.5 ps, in
-``chw_txq`` at the large build's parameters, followed by ``chw_slot_pack``
-(37.3 ps at the large build's parameters and 48.4 ps at the small
-build's). The smallest hold margin at BC is 7.4 ps, in ``chw_train``, whose
-two layouts gave the same routed netlist, and 9.4 ps in ``chw_refresh`` at
+Every run meets every layout check, and every routed netlist was proved
+equal to its RTL. The smallest margins are those of the whole small build,
+7.9 ps of setup at WC and 4.0 ps of hold at BC. Among the units the
+smallest setup margin at WC is 37.3 ps, in ``chw_slot_pack`` at the large
+build's parameters, followed by 48.4 ps in the same unit at the small
+build's and 49.7 ps in ``chw_txq`` at the large build's. The smallest hold
+margin at BC is 7.7 ps, in ``chw_train``, and 9.4 ps in ``chw_refresh`` at
 the small build's parameters. The references of
 ``chw_train`` and ``chw_recfg`` name an x (for ``chw_recfg`` a constant x,
 ``x Const in chw_recfg``, whose source was not traced), so their checks
 leave the x of the RTL free to take any value in the netlist.
 
-``chw_txq`` at the large build's parameters gave 255,460 cells in
-synthesis, 19,287 of them registers, and 311,391 after layout. At sign-off
-the worst path at WC runs from the slot packer's ready input
-``pack_txq_ready[189]``, with its 800 ps port budget, into the page's
-``u_page.conflict_bank_q[0]`` and meets by 33.5 ps. The layout peaked at
-4,642 MB and took 15 minutes 33 s, and its routed netlist was proved equal
-to the RTL in 284 s.
+``chw_txq`` at the large build's parameters gave 256,118 cells in
+synthesis, 19,434 of them registers, and 308,252 after layout. Synthesis
+met the clock by 44 ps by its estimate, on the path from the read insert
+port ``axi_txq_rd_line[0]`` into the window's ``u_window.cand_q[31]``. At
+sign-off the worst path at WC runs from the slot packer's ready input
+``pack_txq_ready[193]``, with its 800 ps port budget, into the page's
+``u_page.conflict_bank_q[0]`` and meets by 49.7 ps, followed by
+``u_rdq.prior_index_q[382]`` (60.7 ps) and ``u_window.cand_q[77]``
+(62.5 ps). The layout peaked at 4,492 MB and took 25 minutes 27 s on a
+busy machine, and its routed netlist was proved equal to the RTL in 244 s.
+On 5873388, before the queue's changes, the same layout met by 33.5 ps on
+the same endpoint. The two layouts of ``chw_train`` gave the same routed
+netlist again.
 
 The layout of ``chw_slot_pack`` on revision 05ebae8 at the large build's
 parameters gave a routed netlist that its first check did not decide within
@@ -3498,21 +3562,30 @@ minutes and four threads (``pnr_large_equiv_chw_slot_pack`` in the
 ``Makefile``). The router's timing repair had rebuilt 1,140 cones of logic in
 that layout. The layout of revision 5b869c3 was proved in 8 minutes.
 
-The whole small build was laid out on revision 7665a71, with the synthesis
-script from before the wire figures, by the layout line of
-``make pnr-small-build`` alone, with two router threads and two
-synthesis threads, after the unit runs. Synthesis gave 489,212
-cells, 86,560 of them registers, and met the clock by 89 ps by its estimate
-of the layout. The layout meets every check, with 63.7 ps of setup slack at
-WC and 10.5 ps of hold slack at BC. It took 12 minutes, most of them in the
-clock tree stage (3:41) and detailed routing (2:44, at the peak of
-7,303 MB). Its equivalence check was not run, because the check of the
-earlier layout (revision 05ebae8, 586,155 cells, 17.8 ps of setup slack at
-WC and 7.5 ps of hold slack at BC) gave no answer in two hours on six
-threads (see Equivalence), and a check of that length could not have ended
-within the time given to these runs. It was not laid out again with the
-wire figures, because its 7.3 GB would not fit in the memory left beside
-the other runs and simulations.
+The whole small build was laid out on c006796 by the layout line of
+``make pnr-small-build`` and then checked by its equivalence line, with two router threads
+and two synthesis threads, beside the other runs. Synthesis gave 494,606
+cells, 86,447 of them registers, and met the clock by 1 ps by its estimate
+of the layout, on the path from ``g_pc[1].u_wdp.wr_push_q[0]`` to
+``g_pc[1].u_wdp.phy_wr[11]``. The layout meets every check. Its worst setup
+path at WC runs from the PHY read input ``phy_rd[105]``, with its 800 ps
+port budget, into ``g_pc[1].u_rdp.g_decode[1].u_rs_decode.syndrome_q[315]``
+and meets by 7.9 ps, and its worst hold path at BC ends at
+``g_pc[1].u_axi_port.cfg_map_q[210]`` and meets by 4.0 ps. Neither path
+passes through the queue, the training unit or the channel, which are the
+parts whose RTL changed. The layout took 17 minutes, most of them in the
+clock tree stage (5:00) and detailed routing (4:03, at the peak of
+7,464 MB). Its routed netlist was proved equal to the RTL in 731 s
+(1,390 s of processor time, 4.4 GB), with the glitch check off (see
+Equivalence).
+
+The layout line on fd4e0c6, whose synthesized RTL is that of release 1.2,
+gave 592,451 cells after layout, 32.6 ps of setup slack at WC and 11.0 ps
+of hold slack at BC, in 20 minutes at a peak of 7,326 MB. Its routed
+netlist is the one on which the equivalence job of the whole small build was
+worked out (see the table of Equivalence). Both layouts are the first of
+the whole small build with the synthesis that reads the platform's wire
+figures. The one before them, on 7665a71, met with 63.7 ps and 10.5 ps.
 
 No layout was killed by the machine's out-of-memory handler, and none was
 continued with ``PNR_RESUME=1``.
@@ -3525,10 +3598,9 @@ The SVA forms of the proof properties run in every top-level test, because
 in the unit testbenches of other units.
 
 The large build has not been laid out whole, so the crossings between its
-units are timed only in the unit layouts. The whole small build has not been
-laid out with the synthesis that reads the platform's wire figures. The routed netlist of the whole
-small build has not been proved equal to its RTL (see Equivalence), and the
-one of revision 7665a71 has not been checked at all. None of
+units are timed only in the unit layouts. The proof of the whole small
+build's routed netlist does not look for glitches on the clears (see
+Equivalence). None of
 the routed netlists has been simulated, and no simulation used delays from
 the layout.
 The gate-level tests have not run on the large build. Design rule checks other

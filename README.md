@@ -183,16 +183,13 @@ a test, a probe, or a review of the design or of its tests.
   (`make synth-units`, on 963fe0f, path `recfg_pack_row_cand` to
   `pack_train_row_grant`) with the wire figures of this release, while its
   layouts meet at both builds' parameters.
-- The routed netlist of the whole small build is not proved equal to its
-  RTL. On 8cce741 the layout was run without the check, because the check has
-  never given an answer: on revision 05ebae8 its second full check gave none
-  within its two hours on six threads, at a peak of 12.9 GB
-  (`make pnr-small-build`), and the first, on revision c416e81, none within
-  30 minutes. The checker found no relation between the
-  registers of the two sides and proposes naming the reset, which the
-  equivalence script does not do yet. Every unit's routed netlist is proved
-  (`make pnr`), so only the wiring between the units in that one layout is
-  unchecked.
+- The proof that the whole small build's routed netlist equals its RTL
+  runs with the checker's glitch check off, because the checker relates the
+  reset synchronizer's register, which drives every clear at the top, only
+  without it. So it does not show that no pulse reaches a clear. The reset
+  tree is built of buffers and inverters behind that register, and its
+  recovery and removal are timed at both corners. Every unit is proved with
+  the check on.
 - The unit layouts of the grant sources (`chw_txq`, `chw_refresh`,
   `chw_recfg`, `chw_train`, `chw_pwr`) take the grant inputs at the common
   800 ps input budget, while the specification's table of combinational
