@@ -415,16 +415,16 @@ back:
 * A candidate register counts the requests that the other register finishes
   while its own request gets no grant in that cycle. The packer grants any
   burst that is legal, so a read beside a stream of writes would otherwise
-  wait out tWTR behind every one of them. At the second such pass the other
+  wait out tWTR behind every one of them. At the third such pass the other
   register stays empty until the waiting request has had its last burst, so
-  a request in a candidate register is passed at most twice and then waits
-  only for its own timing.
+  a request in a candidate register is passed at most three times and then
+  waits only for its own timing.
 
-For example, a read in register 0 beside a write stream in register 1 sees two
-writes finish. Register 1 then stays empty, the read goes out once tWTR has
-passed after the last write, and the writes resume. In the large build a read
-of SID 1 among row hits of SID 0 that keep both registers busy is loaded after
-at most three lines of SID 0.
+For example, a read in register 0 beside a write stream in register 1 sees
+three writes finish. Register 1 then stays empty, the read goes out once tWTR
+has passed after the last write, and the writes resume. In the large build a
+read of SID 1 among row hits of SID 0 that keep both registers busy is loaded
+after at most three lines of SID 0.
 
 The row command is chosen by class, highest first: PRE of a bank that refresh
 holds, PRE for an aged request of another row, ACT for an aged request, ACT for

@@ -348,7 +348,7 @@ module chw_txq_checker
   // Pick order of the window slots, kept here from the valid bits, because
   // a slot becomes valid only at its pick and one slot is picked per cycle
   localparam int SLOT_PASS_LIMIT = WINDOW_DEPTH - 1;
-  localparam int CAND_PASS_LIMIT = 2;
+  localparam int CAND_PASS_LIMIT = 3;
   logic [WINDOW_DEPTH-1:0] slot_valid_q;
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] slot_before;  // [s][t]: s picked before t
   logic [WINDOW_DEPTH-1:0][WINDOW_DEPTH-1:0] slot_before_q;

@@ -96,7 +96,7 @@ module chw_txq_window
   // other register finishes while its own gets no grant.
   localparam int PASS_BITS = $clog2(WINDOW_DEPTH);
   localparam int SLOT_PASS_LIMIT = WINDOW_DEPTH - 1;
-  localparam int CAND_PASS_LIMIT = 2;
+  localparam int CAND_PASS_LIMIT = 3;
   logic [WINDOW_DEPTH-1:0][PASS_BITS-1:0] slot_passes_q;
   logic [WINDOW_DEPTH-1:0][PASS_BITS-1:0] slot_passes_d;
   logic [WINDOW_DEPTH-1:0] slot_due_q;
@@ -353,10 +353,9 @@ module chw_txq_window
         // Beside a busy register only a request that can follow it 2 CK later
         // is loaded, also from the pick. Another one would not issue any
         // sooner and would block the register for a better partner. A
-        // register stays empty beside one that it has passed
-        // CAND_PASS_LIMIT times, because the packer grants whichever burst
-        // is legal and a steady partner could otherwise keep the other
-        // request waiting.
+        // register that has passed the other one CAND_PASS_LIMIT times stays
+        // empty, because the packer grants whichever burst is legal and a
+        // steady partner could otherwise keep the other request waiting.
         for (int k = 0; k < CAND_PORTS; k++) begin
           if (need[k] && !held[1-k]) begin
             load_slot[k]   = |load_request[k];
