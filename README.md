@@ -269,6 +269,28 @@ a test, a probe, or a review of the design or of its tests.
   because each port counts at most 7 waiting requests, as the register
   document states. At the top level `top_map_check_back_to_back_*` sends runs
   of up to three, and the register bench runs of 2, 10 and 16.
+- `top_perf_random_small` fails (marked xfail). On the final RTL port 1
+  reaches 89.9% of the activate bound against the 90% target on seed 1 (port
+  0 90.4%), while seed 2 (`top_perf_random_s2_small`) passes at 90.6% and
+  91.1%. On 8cce741 seed 1 gave just under 90% (printed 90.0%) and 91.9%,
+  and seed 2 88.0% and 89.9%. On 1f82f84 (RTL of c85accb)
+  they gave 89.5% and 91.7%, and 87.6% and 89.6%, and on revision 0bad4ae,
+  with the RTL of 05ebae8 and an earlier testbench, 91.9% and 90.3%, and
+  90.1% and 90.9%. What
+  moved the figure was not traced, and the small build has no margin on
+  this target. With the
+  two-stage pick a request waits a cycle longer from insert to pick and P1
+  ranks the ACT offers by a readiness copy a cycle old, while 32
+  reorder-buffer rows per port bound the reads in flight. The one-stage pick
+  gave 90.5% and 93.0% on this seed. Three rebalancings were tried: an ACT
+  offer straight from the insert cost sequential reads, P1 ranking by the
+  current readiness puts a 64-to-1 bank select per entry in front of the age
+  matrix, and an ACT readiness a cycle longer in the bank timer reached
+  exactly 90.0% but broke a bank-timer assertion. The large build keeps
+  92.1% to 94.8% on both seeds. With the issue window's register pass limit
+  at two this test passed (90.4% and 90.2%), but the data-bus use after a
+  wake in `top_wake_stream_refpb_small` fell to 89.2% against 90%, so the
+  limit is three.
 - On a device that ignores RFM at RAADEC 1, a hammered bank gets one used
   ACT per relief REFab, and `top_relief_norfm_*` measure a worst read wait
   of up to 3,714 cycles from AR to first beat at RAAMMT 255 (design review,
