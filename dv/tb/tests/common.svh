@@ -336,6 +336,20 @@ function automatic void drop_unsent_bursts();
   end
 endfunction
 
+// The masters stop sending, and bursts whose address went out keep their
+// write data, so that every accepted AW can complete
+function automatic void drop_unsent();
+  foreach (masters[p]) begin
+    axi_burst kept[$];
+    foreach (masters[p].w_q[k])
+      if (masters[p].w_q[k].t_addr >= 0 || masters[p].w_q[k] == masters[p].cur_aw)
+        kept.push_back(masters[p].w_q[k]);
+    masters[p].ar_q.delete();
+    masters[p].aw_q.delete();
+    masters[p].w_q = kept;
+  end
+endfunction
+
 typedef axi_burst burst_list_t[$];
 
 // A write and then a read of one line on every port, submitted in reset so

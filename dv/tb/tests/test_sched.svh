@@ -307,19 +307,6 @@ task automatic sched_configure();
   end
 endtask
 
-// Bursts whose address went out keep their write data
-function automatic void drop_unsent();
-  foreach (masters[p]) begin
-    axi_burst kept[$];
-    foreach (masters[p].w_q[k])
-      if (masters[p].w_q[k].t_addr >= 0 || masters[p].w_q[k] == masters[p].cur_aw)
-        kept.push_back(masters[p].w_q[k]);
-    masters[p].ar_q.delete();
-    masters[p].aw_q.delete();
-    masters[p].w_q = kept;
-  end
-endfunction
-
 // +AGE_CAP and +IDLE_CLOSE override the scheduler settings of a test
 task automatic sched_bring_up();
   int age_cap;
