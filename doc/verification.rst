@@ -941,9 +941,18 @@ by at most 6.3% either way (``sched_mix_small`` 3,755 and 3,517 cycles,
      - 93.2 to 94.5
      - 92.5 to 94.1
 
-A register limit of three passes instead of two gave the figures of 68d2780
-in the small build, so ``top_perf_random_small`` missed its target again,
-and was not taken. Synthesis of ``chw_txq`` alone at the large build's
+The register limit was then raised from two to three (659ab16). The CI
+rehearsal of f5873d8, whose RTL is that of d88eb42 with the limit of two,
+failed ``top_wake_stream_refpb_small`` and ``_large``, which passed before:
+the data-bus use after a wake fell to 89.2% (small) and 89.0% (large, odd
+ports) against 90%. With three, ``top_wake_stream_refpb_small`` passes at
+92.3% and 92.0%, and the small build's sequential and random figures are
+those of 68d2780 again, so ``top_perf_random_small`` (90.4% and 89.9%) is a
+known failure again. On an exported copy of the limit of three,
+``top_perf_sequential_large`` gave 95.7 to 96.3% of peak,
+``top_perf_random_large`` 92.9 to 94.8% and ``top_perf_random_s2_large``
+92.6 to 94.2% of the activate bound, and ``txq_read_beside_writes_*`` served
+the read 35 to 38 cycles after its insert. Synthesis of ``chw_txq`` alone at the large build's
 parameters (the settings of ``make synth-units``, one thread) met 2083 ps
 with 44 ps to spare on d88eb42 and with 37 ps with the old window in its
 place. The window's latest path, from the read insert port into a candidate
