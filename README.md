@@ -447,7 +447,7 @@ a test, a probe, or a review of the design or of its tests.
   synthesis estimate then missed 480 MHz by 135 ps instead of 74 ps, on the
   queue's unchanged page-to-offer path, so it was not taken.
 - The issue window lets a later line pass a waiting line up to three times,
-  and a line in a candidate register twice, before it is served. The sixth
+  and a line in a candidate register three times, before it is served. The sixth
   term of the wait bound W (the drain of WINDOW_DEPTH lines) was not derived
   again for these passes. No run has failed the queue checker's
   `a_read_starve_bound`, which asserts W.
