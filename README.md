@@ -5,20 +5,17 @@ serves up to four HBM3 channels of two 32-bit pseudo channels (PCs) through a
 1:3 PHY interface at 480 MHz in ASAP7, with one 512-bit AXI4 port per PC and one
 APB4 register port.
 
-This is release 1.2, on revision a51d5ce of the RTL. Every feature of the
-requirements is built. Synthesis now times wires with the resistance and
-capacitance that the router uses, so every unit was laid out again for this
-release, met both corners and was proved equal to its RTL, and the synthesized
-small build passes the gate-level tests. The whole small build was last laid
-out on 7665a71, whose RTL is that of release 1.1, before that change, and not
-on this RTL. The known issues below list the targets that are missed, among
-them the large build's clock by 74 ps. None of them is a data corruption. Two
-are unbounded waits: an aged read can wait for as long as writes keep the
-write queue at or above its high watermark, and a line in the issue window can
-wait for as long as lines of another SID keep both candidate registers busy,
-which a unit test shows with one pattern of column grants but no top-level
-test has shown. No other known issue is a hang while the device and the PHY
-work within their rules (row Z5 of the design review needs a PHY fault).
+This is release 1.3, on revision 659ab16 of the RTL. Every feature of the
+requirements is built. Against release 1.2, an aged read and an aged write
+now take turns at the pick and at the ACT, the issue window bounds how often
+a line can be passed, and a deskew window waits until the queue has served
+the requests to bank 0 that the last hold kept back. The units whose files
+changed and the whole small build were laid out again on this RTL, met both
+corners and were proved equal to it, and the synthesized small build passes
+the gate-level tests. The known issues below list the targets that are
+missed, among them the large build's clock. None of them is a data
+corruption, and none is a hang while the device and the PHY work within
+their rules (row Z5 of the design review needs a PHY fault).
 
 Each AXI burst is split into line requests, one per beat, queued per PC and
 scheduled first-ready first-come onto the row and column slots that the two PCs
@@ -121,19 +118,18 @@ whole run. The tools behind these targets and their versions are in
 
 ## Measured results
 
-The final RTL revision is a51d5ce. Its synthesized files (all of `rtl/` but
-the checkers in `rtl/sva`) are those of 268a1f0, and so are those of 5873388
-and 963fe0f, on which the synthesis, layout and gate-level figures were taken.
-Each row gives the revision its figure was taken on and the make target that
-measured it, and the top-level tests print their figures in their logs under
-`build/test/`. The RTL of a51d5ce differs from 8cce741 in refresh (REFpb
-rounds only above the round limit of the timing set, and no REFpb while an
-obligation holds every bank), in the queue (a column offer stays in the next
-choice while the window cannot take a pick, and a pick loaded beside a busy
-candidate register must be able to follow it) and in the AXI read side (the AR
-port maps its address with a map of its own). The RTL of 8cce741 differs from
-c85accb in the queue's line order, the refresh spare time, per-burst poison
-and the training and power entry rules.
+The final RTL revision is 659ab16. Each row gives the revision its figure
+was taken on and the make target that measured it, and the top-level tests
+print their figures in their logs under `build/test/`. The RTL of 659ab16
+differs from a51d5ce (release 1.2) only in the queue (the turns between aged
+reads and aged writes, the window's pass counts and the marks of requests to
+bank 0) and in the training unit (a window waits for those marks), so the
+figures of other units taken on a51d5ce, 5873388 and 963fe0f, whose
+synthesized files are those of a51d5ce, still stand for them. The RTL of
+a51d5ce differs from 8cce741 in refresh, in the queue's column offer and in
+the AXI read side's address map, and that of 8cce741 from c85accb in the
+queue's line order, the refresh spare time, per-burst poison and the training
+and power entry rules.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
