@@ -1870,10 +1870,13 @@ Runs of this release
 Synthesis reads the platform's wire resistance and capacitance, the values
 that the router times with (see ``tools/README.rst``). The unit lines below
 were run with ``make synth-units`` on revision 963fe0f, whose synthesized
-RTL (all of ``rtl/`` but the checkers in ``rtl/sva``) is that of the final
-revision a51d5ce and of 268a1f0. The small build was run by
-``make gatelevel`` on 5873388, which has the same synthesized RTL and
-constraints. The large build was run by ``make synth SHIPPED_BUILDS=4,2,64`` on four
+RTL (all of ``rtl/`` but the checkers in ``rtl/sva``) is that of 268a1f0,
+but for ``chw_txq`` and ``chw_train``. Those two changed since, and their
+lines are the synthesis step of their layouts at the large build's
+parameters, which runs the same script with the same parameters as ``make
+synth-units``: ``chw_txq`` on 1435abf, whose RTL is that of 659ab16, and
+``chw_train`` on c006796, whose training files are those of 659ab16. The
+small build was run by ``make gatelevel`` on 1435abf. The large build was run by ``make synth SHIPPED_BUILDS=4,2,64`` on four
 threads on an exported copy of 5873388, in 248 s of wall time at a peak of
 11.1 GB.
 
@@ -1881,7 +1884,9 @@ Every unit meets 2083 ps alone but ``chw_slot_pack``, which misses by 27 ps
 at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
 ``pack_train_row_grant``, a crossing input to a crossing output under the
 budgets of the table above. Its layouts at both builds' parameters meet
-every check (see Layout). The small build meets by 36 ps. The large build
+every check (see Layout). The small build meets by 16 ps, on a path of the
+write data path (36 ps on 5873388, before the queue and training changes,
+on a path of the read data path). The large build
 misses by 74 ps. Its latest paths run in the queue from the page's row
 candidate into the write queue's ACT offer (``u_page.row_cand_q`` to
 ``u_wrq.u_offer.act_offer_row_q``, -73.9 ps to -64.5 ps in four PCs), and
@@ -1918,11 +1923,11 @@ the cells of the estimate's worst path.
      - ``make synth-units``
    * - ``chw_txq``
      - ``QUEUE_DEPTH=64 SID_BITS=2``
-     - 255,460
-     - 56
-     - 17
-     - ``axi_txq_wr_strb[2]`` to ``u_wrq.settled_q``
-     - ``make synth-units``
+     - 255,908
+     - 59
+     - 29
+     - ``axi_txq_rd_line[0]`` to ``u_window.cand_q``
+     - synthesis of ``make pnr-large-chw_txq``
    * - ``chw_slot_pack``
      - ``SID_BITS=2``
      - 97,731
@@ -1953,11 +1958,11 @@ the cells of the estimate's worst path.
      - ``make synth-units``
    * - ``chw_train``
      - ``SID_BITS=2``
-     - 10,304
-     - 86
-     - 11
-     - ``csr_train_deskew_req[1]`` to ``g_pc[1].u_sweep.code_q``
-     - ``make synth-units``
+     - 10,322
+     - 93
+     - 13
+     - ``csr_train_deskew_req[0]`` to ``g_pc[0].u_sweep.code_q``
+     - synthesis of ``make pnr-large-chw_train``
    * - ``chw_rdp``
      - ``SID_BITS=2``
      - 39,639
@@ -1974,10 +1979,10 @@ the cells of the estimate's worst path.
      - ``make synth-units``
    * - small build (``make gatelevel``)
      - ``NUM_CHANNELS=1 SID_BITS=0 QUEUE_DEPTH=32``
-     - 486,752
-     - 36
-     - 10
-     - ``phy_rd[587]`` to ``g_pc[0].u_rdp.g_decode[0].u_rs_decode.syndrome_q``
+     - 495,264
+     - 16
+     - 22
+     - ``g_pc[0].u_wdp.wr_push_q`` to ``g_pc[0].u_wdp.phy_wr``
      - ``make gatelevel``
    * - large build
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
@@ -3021,9 +3026,9 @@ conditions holds, and ``chw_recfg`` has a constant x whose source has not
 been traced. The x that ``chw_refresh`` had on revision ``f03c1fc`` came
 from a FIFO read that could pass the end of its storage, and went away when
 the FIFO's read became an AND-OR over its entries. A proof that ends with no
-answer within its budget fails. The budget is 30 minutes, and 90 minutes on
-four threads for ``chw_slot_pack`` at the large build's parameters, the
-slowest unit to prove, which has taken from 8 minutes to nearly an hour
+answer within its budget fails. The budget is 30 minutes, 60 minutes for
+the whole small build, and 90 minutes on four threads for ``chw_slot_pack``
+at the large build's parameters, the slowest unit to prove, which has taken from 8 minutes to nearly an hour
 depending on the layout.
 
 The whole small build has a job of its own (``pnr_small_build_equiv`` in
@@ -3177,6 +3182,12 @@ figure but for the first, which is that of its largest process.
      - pass
      - 731 s (1,390 s of processor time)
      - 4.4 GB
+   * - ``chw_hbmc``, whole small build, routed
+     - 1435abf
+     - two threads, three stages, no glitch check (``make pnr-small-build``)
+     - pass
+     - 733 s (1,256 s of processor time)
+     - 4.3 GB
 
 Gate level
 ~~~~~~~~~~
@@ -3242,16 +3253,19 @@ printed the same cycle count, command counts, bytes compared and cover
 counts as its RTL run (``make test
 TESTS='top_(random|refresh_modes|pwr_self_refresh)_small'``).
 
-On revision c006796, whose synthesized RTL is that of 4030906, ``make
+On revision 1435abf, whose synthesized RTL is that of 659ab16, ``make
 gatelevel`` ran once with its own synthesis, which reads the platform's wire
-figures. It gave 494,606 cells (86,447 of them registers) and met the clock
-by 1 ps by its estimate of the layout. ``random`` passed with 14,676 cycles,
-7,746 read beats, 439,397 bytes compared, the ECC pins of 5,384 write bursts
-checked against the code and no channel model violation, and ``tb_xstart``
-passed. The whole target took 2 minutes 37 s at a load average of 15, and
-its largest process peaked at 1.6 GB. On 5873388, before the queue and
-training changes, the same target gave 486,752 cells, met the clock by
-36 ps and ran ``random`` in 12,309 cycles with the same bytes compared.
+figures. It gave 495,264 cells (86,447 of them registers) and met the clock
+by 16 ps by its estimate of the layout. ``random`` passed with 14,055
+cycles, 7,746 read beats, 439,397 bytes compared, the ECC pins of 5,382
+write bursts checked against the code and no channel model violation, and
+``tb_xstart`` passed. The whole target took 2 minutes 54 s at a load
+average of about 15, and its largest process peaked at 1.6 GB. On c006796,
+whose window passed a candidate register at most twice, both tests passed
+as well (494,606 cells, ``random`` in 14,676 cycles), and on 5873388, before
+the queue and training changes, the target gave 486,752 cells, met the
+clock by 36 ps and ran ``random`` in 12,309 cycles with the same bytes
+compared.
 
 To make sure that the netlist is what runs, a copy of it in which the
 inverter driving bit 100 of ``s_axi_r`` was replaced by a buffer was run
@@ -3262,12 +3276,12 @@ Results
 ~~~~~~~
 
 Every unit was synthesized for these runs with the platform's wire figures
-(see Synthesis). ``chw_txq``, ``chw_train`` and the whole small build ran
-on c006796, and ``chw_txq`` at the large build's parameters on d88eb42, whose
-``rtl/`` is the same. Both hold the RTL of 4030906, in which the queue, the
-training window and the channel changed. ``chw_slot_pack`` at the small
-build's parameters ran on f54975f, and every other unit on 5873388, and the
-files that these layouts read have not changed since. The constraints and
+(see Synthesis). ``chw_txq`` at both builds' parameters and the whole small
+build ran on 1435abf, whose RTL is that of 659ab16, in which the queue, the
+training window and the channel changed. ``chw_train`` ran on c006796, whose
+training files are the same. ``chw_slot_pack`` at the small build's
+parameters ran on f54975f, and every other unit on 5873388, and the files
+that these layouts read have not changed since. The constraints and
 layout settings are the same in all of these revisions. Slacks are the
 worst, in picoseconds, each corner timed with its own tree, and the total
 negative slack follows where there is any. The clock tree column gives
@@ -3396,16 +3410,16 @@ large build's parameters four.
      - 1:09
      - ``pnr-chw_train``
    * - ``chw_txq`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
-     - c006796
-     - 108,691, 126,163
-     - 113.6
-     - 58.5
-     - 671.4
-     - 15.1
-     - 273 to 310, 159 to 187
+     - 1435abf
+     - 109,319, 123,740
+     - 129.4
+     - 55.1
+     - 679.7
+     - 13.9
+     - 210 to 238, 122 to 140
      - 0, 0
      - pass
-     - 4:42
+     - 5:29
      - ``pnr-chw_txq``
    * - ``chw_axi_port`` (``QUEUE_DEPTH=32``, ``SID_BITS=0``)
      - 5873388
@@ -3420,16 +3434,16 @@ large build's parameters four.
      - 3:05
      - ``pnr-chw_axi_port``
    * - ``chw_txq`` (``QUEUE_DEPTH=64``, ``SID_BITS=2``)
-     - d88eb42
-     - 256,118, 308,252
-     - 49.7
-     - 58.9
-     - 578.5
-     - 16.0
-     - 359 to 406, 202 to 234
+     - 1435abf
+     - 255,908, 305,168
+     - 39.0
+     - 61.1
+     - 600.4
+     - 17.3
+     - 292 to 341, 172 to 201
      - 0, 0
      - pass
-     - 25:27
+     - 11:54
      - ``pnr-large-chw_txq``
    * - ``chw_slot_pack`` (``SID_BITS=2``)
      - 5873388
@@ -3516,43 +3530,44 @@ large build's parameters four.
      - 1:33
      - ``pnr-large-chw_recfg``
    * - ``chw_hbmc``, whole small build
-     - c006796
-     - 494,606, 606,470
-     - 7.9
-     - 34.7
-     - 641.7
-     - 4.0
-     - 450 to 522, 276 to 323
+     - 1435abf
+     - 495,264, 602,565
+     - 27.4
+     - 43.8
+     - 640.7
+     - 1.7
+     - 437 to 494, 252 to 296
      - 0, 0
      - pass, x free, no glitch check
-     - 17:02
+     - 13:20
      - ``pnr-small-build``
 
 Every run meets every layout check, and every routed netlist was proved
 equal to its RTL. The smallest margins are those of the whole small build,
-7.9 ps of setup at WC and 4.0 ps of hold at BC. Among the units the
+27.4 ps of setup at WC and 1.7 ps of hold at BC. Among the units the
 smallest setup margin at WC is 37.3 ps, in ``chw_slot_pack`` at the large
-build's parameters, followed by 48.4 ps in the same unit at the small
-build's and 49.7 ps in ``chw_txq`` at the large build's. The smallest hold
+build's parameters, followed by 39.0 ps in ``chw_txq`` at the large build's
+and 48.4 ps in ``chw_slot_pack`` at the small build's. The smallest hold
 margin at BC is 7.7 ps, in ``chw_train``, and 9.4 ps in ``chw_refresh`` at
 the small build's parameters. The references of
 ``chw_train`` and ``chw_recfg`` name an x (for ``chw_recfg`` a constant x,
 ``x Const in chw_recfg``, whose source was not traced), so their checks
 leave the x of the RTL free to take any value in the netlist.
 
-``chw_txq`` at the large build's parameters gave 256,118 cells in
-synthesis, 19,434 of them registers, and 308,252 after layout. Synthesis
-met the clock by 44 ps by its estimate, on the path from the read insert
+``chw_txq`` at the large build's parameters gave 255,908 cells in
+synthesis, 19,434 of them registers, and 305,168 after layout. Synthesis
+met the clock by 59 ps by its estimate, on the path from the read insert
 port ``axi_txq_rd_line[0]`` into the window's ``u_window.cand_q[31]``. At
 sign-off the worst path at WC runs from the slot packer's ready input
-``pack_txq_ready[193]``, with its 800 ps port budget, into the page's
-``u_page.conflict_bank_q[0]`` and meets by 49.7 ps, followed by
-``u_rdq.prior_index_q[382]`` (60.7 ps) and ``u_window.cand_q[77]``
-(62.5 ps). The layout peaked at 4,492 MB and took 25 minutes 27 s on a
-busy machine, and its routed netlist was proved equal to the RTL in 244 s.
-On 5873388, before the queue's changes, the same layout met by 33.5 ps on
-the same endpoint. The two layouts of ``chw_train`` gave the same routed
-netlist again.
+``pack_txq_ready[192]``, with its 800 ps port budget, into the page's
+``u_page.aged_bank_q[0]`` and meets by 39.0 ps, followed by
+``u_window.cand_q[89]`` (53.8 ps) and ``u_page.cand_pre_mask_q[15]``
+(54.7 ps). The layout peaked at 4,443 MB and took 11 minutes 54 s, and its
+routed netlist was proved equal to the RTL in 244 s. On d88eb42, whose
+window passed a candidate register at most twice, the same layout met by
+49.7 ps (308,252 cells, 16.0 ps of hold at BC), and on 5873388, before the
+queue's changes, by 33.5 ps. The two layouts of ``chw_train`` gave the same
+routed netlist again.
 
 The layout of ``chw_slot_pack`` on revision 05ebae8 at the large build's
 parameters gave a routed netlist that its first check did not decide within
@@ -3562,29 +3577,33 @@ minutes and four threads (``pnr_large_equiv_chw_slot_pack`` in the
 ``Makefile``). The router's timing repair had rebuilt 1,140 cones of logic in
 that layout. The layout of revision 5b869c3 was proved in 8 minutes.
 
-The whole small build was laid out on c006796 by the layout line of
-``make pnr-small-build`` and then checked by its equivalence line, with two router threads
-and two synthesis threads, beside the other runs. Synthesis gave 494,606
-cells, 86,447 of them registers, and met the clock by 1 ps by its estimate
-of the layout, on the path from ``g_pc[1].u_wdp.wr_push_q[0]`` to
-``g_pc[1].u_wdp.phy_wr[11]``. The layout meets every check. Its worst setup
-path at WC runs from the PHY read input ``phy_rd[105]``, with its 800 ps
-port budget, into ``g_pc[1].u_rdp.g_decode[1].u_rs_decode.syndrome_q[315]``
-and meets by 7.9 ps, and its worst hold path at BC ends at
-``g_pc[1].u_axi_port.cfg_map_q[210]`` and meets by 4.0 ps. Neither path
-passes through the queue, the training unit or the channel, which are the
-parts whose RTL changed. The layout took 17 minutes, most of them in the
-clock tree stage (5:00) and detailed routing (4:03, at the peak of
-7,464 MB). Its routed netlist was proved equal to the RTL in 731 s
-(1,390 s of processor time, 4.4 GB), with the glitch check off (see
+The whole small build was laid out and checked on 1435abf by ``make
+pnr-small-build``, with two router threads and two synthesis threads,
+beside the other runs, in 29 minutes. Synthesis gave 495,264 cells, 86,447
+of them registers, and met the clock by 16 ps by its estimate of the layout,
+on the path from ``g_pc[0].u_wdp.wr_push_q[11]`` to
+``g_pc[0].u_wdp.phy_wr[10]``. The layout meets every check. Its worst setup
+path at WC runs from the PHY read input ``phy_rd[84]``, with its 800 ps port
+budget, into ``g_pc[1].u_rdp.g_decode[0].u_rs_decode.syndrome_q[318]`` and
+meets by 27.4 ps. Its worst hold path at BC ends at a data input of a
+fakeregfile macro of the read reorder buffer
+(``g_pc[1].u_axi_port.u_rd.u_rob``, tile 4, ``wdata_in[3]``) and meets by
+1.7 ps. Neither path passes through the queue, the training unit or the
+channel, which are the parts whose RTL changed. The layout took 13 minutes,
+most of them in the clock tree stage (4:05) and detailed routing (2:49, at
+the peak of 7,376 MB). Its routed netlist was proved equal to the RTL in
+733 s (1,256 s of processor time, 4.3 GB), with the glitch check off (see
 Equivalence).
 
-The layout line on fd4e0c6, whose synthesized RTL is that of release 1.2,
-gave 592,451 cells after layout, 32.6 ps of setup slack at WC and 11.0 ps
-of hold slack at BC, in 20 minutes at a peak of 7,326 MB. Its routed
-netlist is the one on which the equivalence job of the whole small build was
-worked out (see the table of Equivalence). Both layouts are the first of
-the whole small build with the synthesis that reads the platform's wire
+The same target on c006796, whose window passed a candidate register at most
+twice, gave 494,606 cells in synthesis (1 ps of slack by the estimate) and
+606,470 after layout, 7.9 ps of setup slack at WC and 4.0 ps of hold slack
+at BC, and its netlist was proved in 731 s. The layout line on fd4e0c6,
+whose synthesized RTL is that of release 1.2, gave 592,451 cells, 32.6 ps
+and 11.0 ps, in 20 minutes at a peak of 7,326 MB. Its routed netlist is the
+one on which the equivalence job of the whole small build was worked out
+(see the table of Equivalence). These three are the first layouts of the
+whole small build with the synthesis that reads the platform's wire
 figures. The one before them, on 7665a71, met with 63.7 ps and 10.5 ps.
 
 No layout was killed by the machine's out-of-memory handler, and none was
