@@ -1876,9 +1876,10 @@ lines are the synthesis step of their layouts at the large build's
 parameters, which runs the same script with the same parameters as ``make
 synth-units``: ``chw_txq`` on 1435abf, whose RTL is that of 659ab16, and
 ``chw_train`` on c006796, whose training files are those of 659ab16. The
-small build was run by ``make gatelevel`` on 1435abf. The large build was run by ``make synth SHIPPED_BUILDS=4,2,64`` on four
-threads on an exported copy of 5873388, in 248 s of wall time at a peak of
-11.1 GB.
+small build was run by ``make gatelevel`` on 1435abf. The large build was
+run by ``make synth SHIPPED_BUILDS=4,2,64`` on four threads on 1435abf, in
+290 s of wall time at a peak of 11.1 GB, with no other run of ours beside
+it.
 
 Every unit meets 2083 ps alone but ``chw_slot_pack``, which misses by 27 ps
 at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
@@ -1886,11 +1887,21 @@ at ``clk_registers`` on the path from ``recfg_pack_row_cand`` to
 budgets of the table above. Its layouts at both builds' parameters meet
 every check (see Layout). The small build meets by 16 ps, on a path of the
 write data path (36 ps on 5873388, before the queue and training changes,
-on a path of the read data path). The large build
-misses by 74 ps. Its latest paths run in the queue from the page's row
-candidate into the write queue's ACT offer (``u_page.row_cand_q`` to
-``u_wrq.u_offer.act_offer_row_q``, -73.9 ps to -64.5 ps in four PCs), and
-the AXI read address into the read port's insert flag follows at -42 ps. The
+on a path of the read data path). The large build misses by 24 ps. The
+synthesis takes that figure from a timing of the whole design with longer
+wires and less repair than its estimate, and names the latest path there,
+from ``g_channel[1].g_pc[1].u_axi_port.u_wr.row_waiters_q[3838]`` into the
+ID chain's ``u_wr.u_id_chain.tail_q[29]``. It calls a miss of 1.2% within
+the 3% by which layouts part from the estimate. In the estimate's own list
+the worst path runs through the queue's issue window, from
+``u_window.cand_q[83]`` to ``u_window.cand_q[51]`` in PC0 of channel 1
+(-1.4 ps), followed by a path from the reconfiguration unit's
+``row_cand_q`` into a bank timer's ``bank_mask_q`` (4.3 ps) and one from the
+page's ``row_cand_q`` into a bank timer's ``bank_q`` (6.9 ps). On 5873388,
+before the queue and training changes, the build gave 3,901,397 cells and
+missed by 74 ps, on the path from the page's row candidate into the write
+queue's ACT offer (``u_page.row_cand_q`` to
+``u_wrq.u_offer.act_offer_row_q``, -73.9 ps to -64.5 ps in four PCs). The
 same target on 1113c68, whose refresh unit held a change that did not ship
 (f54975f), gave 3,896,349 cells and missed by 135 ps. The refresh unit is on
 none of the worst paths, but the logic of the unchanged path from the page's
@@ -1986,10 +1997,10 @@ the cells of the estimate's worst path.
      - ``make gatelevel``
    * - large build
      - ``NUM_CHANNELS=4 SID_BITS=2 QUEUE_DEPTH=64``
-     - 3,901,397
-     - -74 (missed)
-     - 30
-     - ``g_channel[1].u_channel.g_pc[0].u_txq.u_page.row_cand_q[15]`` to ``g_channel[1].u_channel.g_pc[0].u_txq.u_wrq.u_offer.act_offer_row_q[8]``
+     - 3,940,792
+     - -24 (missed)
+     - 33
+     - ``g_channel[1].u_channel.g_pc[0].u_txq.u_window.cand_q[83]`` to ``g_channel[1].u_channel.g_pc[0].u_txq.u_window.cand_q[51]``
      - ``make synth``
 
 Earlier runs

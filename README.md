@@ -164,19 +164,17 @@ and the training and power entry rules.
 Each line is a check that is unmet, a test that fails, or a weakness found by
 a test, a probe, or a review of the design or of its tests.
 
-- The large build misses 480 MHz at the slow corner by 74 ps by the synthesis
-  estimate of the layout on an exported copy of 5873388, whose synthesized RTL
-  is that of the final revision (3,901,397 cells, 11.1 GB, `make synth`),
-  against 72 ps on release 1.0 (f5fc6ad). The latest paths run in the queue,
-  from the page state's row candidate into the write queue's ACT offer
-  (`u_page.row_cand_q` to `u_wrq.u_offer.act_offer_row_q`, -73.9 ps), then
-  from the AR port into the AXI read side's insert flag (-42 ps). Two changes
-  brought it back from the 260 ps of 1997245. The synthesis now times wires
-  with the router's resistance and capacitance, which are 1.8 times lower than
-  the values it took from the cells, and the AR port's address goes straight
-  into a map of its own. Without them one path out of reach made the synthesis
-  build every other path as late. The estimate is fragile: a change of the
-  refresh unit alone, which is on none of these paths, moved it to 135 ps,
+- The large build misses 480 MHz at the slow corner by 24 ps by the synthesis
+  estimate of the layout on 1435abf, whose synthesized RTL is that of the
+  final revision (3,940,792 cells, 11.1 GB, `make synth`), against 74 ps on
+  release 1.2 and 72 ps on release 1.0 (f5fc6ad). By the timing of the whole
+  design the latest path runs in the AXI write side, from
+  `u_axi_port.u_wr.row_waiters_q` into its ID chain's `tail_q`. The worst
+  path of the estimate's own list runs through the queue's issue window
+  (`u_window.cand_q` to `u_window.cand_q`, -1.4 ps), and the next ones meet.
+  The synthesis calls a miss of 1.2% within the 3% by which layouts part from
+  its estimate. The estimate is fragile: a change of the refresh unit alone,
+  which was on none of the latest paths, once moved it from 74 ps to 135 ps,
   and why was not traced (see Synthesis in `doc/verification.rst`). Each unit
   alone meets at the large build's parameters in its layout.
 - `chw_slot_pack` alone misses 480 MHz by 27 ps in its own synthesis
