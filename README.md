@@ -137,12 +137,12 @@ and power entry rules.
 | random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.4% to 94.3% per port (large, seed 1), 93.2% to 94.5% (large, seed 2), 90.4% and 89.9% (small, seed 1, a known failure), 90.6% and 91.1% (small, seed 2), every read compared | `make test TESTS=top_perf_random` | a51d5ce (`.ci/run`) |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
-| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (486,752 cells) met with 36 ps to spare by the synthesis estimate of the layout; large build (3,901,397 cells) missed by 74 ps (72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 5873388 (the large build on an exported copy of it), the small build the same on 963fe0f; f5fc6ad for release 1.0 |
+| clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (495,264 cells) met with 16 ps to spare by the synthesis estimate of the layout; large build (3,940,792 cells) missed by 24 ps (74 ps on release 1.2, 72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 1435abf (RTL of 659ab16) for both; f5fc6ad for release 1.0 |
 | clock, units alone | as above | every unit meets at the large build's parameters where those differ but `chw_slot_pack`, which misses by 27 ps alone (see the known issues); see the synthesis table of `doc/verification.rst` | `make synth-units` | 963fe0f |
-| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 33.5 ps (`chw_txq`, large), least BC hold slack 7.4 ps (`chw_train`); see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_slot_pack` (small) f54975f, the others 5873388, each with the files of its unit in a51d5ce |
-| layout of the whole small build, both corners | as above | met on 7665a71 (the RTL of 8cce741, with constraints that still set minimum delays on the crossing ports) with the earlier synthesis flow: 596,922 cells, WC setup 63.7 ps, BC hold 10.5 ps, no DRC violation, every net routed; not run on the final RTL | layout step of `make pnr-small-build` | 7665a71 |
-| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists proved (where a reference holds an x, as in `chw_recfg`, the netlist may hold any value there); the whole small build never decided (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the unit layouts; whole small build 05ebae8 |
-| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 5873388, the same on 963fe0f |
+| layout of every unit, both corners | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2083 ps, minimum and maximum delays on all ports | all 10 units at the small build's parameters and the 8 whose parameters differ at the large build's met; least WC setup slack 37.3 ps (`chw_slot_pack`, large), least BC hold slack 7.7 ps (`chw_train`); see the layout table of `doc/verification.rst` | `make pnr-units`, `make pnr-large` | `chw_txq` 1435abf, `chw_train` c006796, `chw_slot_pack` (small) f54975f, the others 5873388, each with the files of its unit in 659ab16 |
+| layout of the whole small build, both corners | as above | met: 495,264 cells after synthesis, 602,565 after layout, WC setup 27.4 ps, BC hold 1.7 ps, no DRC violation, every net routed | `make pnr-small-build` | 1435abf |
+| equivalence of each routed netlist with its RTL | proved | all 18 unit netlists and the whole small build proved (where a reference holds an x, as in `chw_recfg`, the netlist may hold any value there); the whole small build with the checker's glitch check off (see the known issues) | `make pnr-units`, `make pnr-large`, `make pnr-small-build` | as the layouts; whole small build 1435abf |
+| gate level, synthesized small build | one top-level test passes with the macro models, and every control output is known after reset from X | `random` and `tb_xstart` pass | `make gatelevel` | 1435abf |
 | back-to-back row hits on one PC | the specification's RD in every column slot the PC owns outside refresh, checked at 90% | 96.5% (large), 94.1% (small) | `make test TESTS=top_pickq_hits` | 8cce741 (`.ci/run`), 05ebae8 |
 | read wait behind a row-hit stream under urgent REFpb | the specification's bound (1,070 cycles large, 453 small, AR to last beat, standard set, AGE_CAP 64) | 530 and 375 cycles (large, seeds 1 and 2), 115 and 114 (small, seeds 1 and 2); the test checks the tighter 813 and 386 | `make test TESTS=sched_starve_refpb` | 8cce741 (`.ci/run`) |
 | RAA relief without RFM, RAADEC 1 | the specification's rule that every row opened for a request is read before a relief closes it | RAAMMT 4: 27 of 27 rows read, 0.78 REFab per used ACT (both builds); RAAMMT 255: every row opened after the first relief read (15 of 15, and 12 of 12 in REFpb mode in the large build), 1.0 REFab per used ACT, worst read wait 3,349 cycles in REFab mode (both builds), 3,035 (small) and 3,714 (large) in REFpb mode; a read held by a write batch during a relief served in 83 cycles | `make test TESTS='top_grant_raammt_norfm_rows\|top_relief'` | 05ebae8 |
