@@ -133,8 +133,8 @@ and power entry rules.
 
 | figure | target | measured | by | revision |
 | --- | --- | --- | --- | --- |
-| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 96.0% to 96.3% per port (large build), 93.9% and 93.6% (small), every read compared | `make test TESTS=top_perf_sequential` | 8cce741 (`.ci/run`), the same on 1f82f84 (RTL of c85accb) |
-| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.4% to 94.3% per port (large, seed 1), 93.2% to 94.5% (large, seed 2), 90.4% and 89.9% (small, seed 1, a known failure), 90.6% and 91.1% (small, seed 2), every read compared | `make test TESTS=top_perf_random` | a51d5ce (`.ci/run`) |
+| sequential 64 B reads, both PCs, REFpb on | at least 90% of peak data-bus use | 95.7% to 96.3% per port (large build), 94.8% and 94.4% (small), every read compared | `make test TESTS=top_perf_sequential` | 0e42f12 (`.ci/run`, RTL of 659ab16) |
+| random 64 B reads to random rows | at least 90% of the activate-limited bound, 0.16 lines per CK per PC with the standard set | 92.9% to 94.8% per port (large, seed 1), 92.6% to 94.2% (large, seed 2), 90.4% and 89.9% (small, seed 1, a known failure), 90.6% and 91.1% (small, seed 2), every read compared | `make test TESTS=top_perf_random` | 0e42f12 (`.ci/run`, RTL of 659ab16) |
 | idle page-hit read, AR handshake to first R beat | at most ceil(RL/3)+12 cycles | 17 of 18 at RL 16, 13 of 14 at RL 4, 32 of 33 at RL 63 (both builds) | `make test TESTS=sched_latency` | 8cce741 (`.ci/run`), 05ebae8 |
 | MRS-only change, every port saturated, RL 16, tCK 0.7 ns set | command-bus stall at most 60 cycles, nothing lost | 25 cycles (large), 18 cycles (small), no transaction lost | `make test TESTS=top_mrs_saturated` | 8cce741 (`.ci/run`) |
 | clock, whole builds | 480 MHz (2083 ps) at the ASAP7 slow corner | small build (495,264 cells) met with 16 ps to spare by the synthesis estimate of the layout; large build (3,940,792 cells) missed by 24 ps (74 ps on release 1.2, 72 ps on release 1.0, see the known issues) | synthesis of `make gatelevel` (small), `make synth` (large) | 1435abf (RTL of 659ab16) for both; f5fc6ad for release 1.0 |
@@ -150,10 +150,10 @@ and power entry rules.
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
 | proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,223 s of processor time; `refresh_spare_ab` took 201 s of its 720 s limit | `make formal` | a51d5ce (`.ci/run`) |
-| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 49 rows run: 43 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26) | `make mutants` | a51d5ce (`.ci/run`) |
+| one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 48 rows run: 42 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26); row 27 left the table with its line | `make mutants` | 0e42f12 (`.ci/run`) |
 | line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,968 of 4,981) and 99.3% of branches (3,921 of 3,950) over the 37 runs of the coverage list, all passed under Verilator | `make coverage` | a51d5ce (`.ci/run`) |
 | test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | a51d5ce (`.ci/run`) |
-| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | every step passed in 34 minutes (2,047 s) and 15,753 s of processor time, 12,105 s of it in the test step (715 tests: 706 passed, 9 known failures), with other work on the machine at the start of the run | `.ci/run` | a51d5ce |
+| CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | test, mutants, lint and elab passed in 44 minutes (2,622 s), with layouts beside the run for most of it; the test step took 12,151 s of processor time (747 tests: 739 passed, 8 known failures); coverage and formal failed for want of disk space and passed when run again alone (see the known issues) | `.ci/run`, `make coverage`, `make formal` | 0e42f12 |
 
 ## Known issues
 
@@ -202,19 +202,24 @@ a test, a probe, or a review of the design or of its tests.
   from the fast tree's earliest arrival to the slow tree's latest, so the
   repairs see the outputs worse than they are. Only the sign-off times each
   corner at its own tree.
-- CI misses its processor-time aim. The run on a51d5ce passed every step in
-  34 minutes on eight cores, within the 35-minute limit but above the 30
-  aimed at, and took 15,753 s of processor time against about 12,000 s, so a
-  machine with two cores would need over two hours. The test step took
-  12,105 s for 715 tests, coverage 1,659 s, formal 1,223 s, mutants 573 s and
-  lint 188 s. Most of a large-build test's time goes to the controller and
-  its bound checkers (an idle large build took 8.6 ms of processor time per
-  cycle with the checkers and 3.4 ms without) and to the simulator's compile
-  of the code a run reaches. Tests of one build and test name run in
-  families on one cache, which cut the follow-up runs of the large build by
-  a quarter to a half in paired runs. The simulator's batch mode needs a
-  testbench built on its own library, and its compiled two-state mode fell
-  back to a slow form for this testbench, so neither is used.
+- CI misses its processor-time aim. The rehearsal of `.ci/run` on 0e42f12
+  ran beside the layouts of this release and took 44 minutes on eight cores.
+  Its test step passed in 12,151 s of processor time for 747 tests, mutants
+  in 592 s, lint in 201 s and elab in 6 s. Coverage and formal failed there
+  because the layouts had filled the disk (no space left for the compiler's
+  files), and both were run again alone on the same clone afterwards. With
+  the coverage and formal figures of the earlier rehearsal on f5873d8 (2,226
+  s and 1,560 s) the whole run comes to about 16,700 s against about 12,000
+  s, so a machine with two cores would need over two hours. The CI service's
+  own run of fd4e0c6 took 2,553 s, above the 35-minute limit. Most of a
+  large-build test's time goes to the controller and its bound checkers (an
+  idle large build took 8.6 ms of processor time per cycle with the checkers
+  and 3.4 ms without) and to the simulator's compile of the code a run
+  reaches. Tests of one build and test name run in families on one cache,
+  which cut the follow-up runs of the large build by a quarter to a half in
+  paired runs. The simulator's batch mode needs a testbench built on its own
+  library, and its compiled two-state mode fell back to a slow form for this
+  testbench, so neither is used.
 - `sched_conflict_refpb_refi_large` fails (marked xfail). It runs a read
   that conflicts with a row-hit stream in REFpb mode at tREFI 1,500 CK in the
   large build, looks for W_REFI and for a REFpb to every bank of the stream.
