@@ -1279,7 +1279,21 @@ run and for part of a compile.
 
 CI aims at 30 minutes on eight cores and must end within 35. Its processor
 time must stay under about 12,000 s, so that a machine with two cores still
-ends within two hours. The run on a51d5ce, the RTL of release 1.2, passed
+ends within two hours. Two rehearsals were run for release 1.3, each on a
+clean clone with an empty home, while the layouts of the release ran beside
+them. The one on f5873d8, whose RTL had the issue window's register pass
+limit at two, failed its test step: ``top_wake_stream_refpb_small`` and
+``_large`` fell below 90% after a wake, and ``top_refresh_debt_small`` and
+``_large`` stopped their traffic by deleting write data whose addresses had
+gone out, so writes stayed open. Its coverage step failed on the training
+window's exclusion, whose line had moved. The limit went to three, the two
+refresh tests keep the data of sent addresses, and the exclusion follows its
+line. The rehearsal on 0e42f12 then passed test (747 tests, 739 passed and 8
+known failures, 12,151 s of processor time), mutants, lint and elab in 2,622
+s, while coverage and formal failed because the disk had filled up with
+layout files. Both were run again alone on the same clone with the disk
+cleared (see the table of measured results in the README). The run on
+a51d5ce, the RTL of release 1.2, passed
 every step in 2,047 s, within the 35-minute limit, and took 15,753 s of
 processor time, above the aim: 12,105 s in the test step (715 tests, 706
 passed and 9 known failures), 1,659 s in coverage, 1,223 s in formal, 573 s
