@@ -149,10 +149,10 @@ and power entry rules.
 | power-down share of an idle channel, standard set | the specification's aim of 80% or more in REFab and REFpb mode | 95% in both modes and both builds | `make test TESTS=top_pwr_down_share` | 8cce741 (`.ci/run`), 05ebae8 |
 | read latency from power-down and self-refresh, AR handshake to first R beat, RL 16 | bounded, with the bound stated in the specification | 30 cycles from power-down, 146 for a read that arrives with a refresh wake at URGENT 8 (both modes), 154 from self-refresh (tXS 382 CK), both builds | `make test TESTS='top_pwr_down_\|top_pwr_self_refresh\|top_refresh_wake'` | 05ebae8 |
 | ordering and grant-stage models | no error | 11,553, 85 and 146 states, no error | `make model` | 05ebae8 |
-| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`), 1,223 s of processor time; `refresh_spare_ab` took 201 s of its 720 s limit | `make formal` | a51d5ce (`.ci/run`) |
+| proofs at small sizes | refresh and slot-packing invariants, each bounded proof at its stated depth | 22 tasks pass, each bounded at its stated depth, unbounded by PDR or a cover task (`dv/formal/*/README.rst`) | `make formal` | 0e42f12 (run alone after `.ci/run`) |
 | one-line faults of `dv/mutants/mutants.tsv` | each killed, proved equivalent or one of at most two waivers | 48 rows run: 42 killed, 4 proved equivalent by eqy, 2 waived (rows 8, 26); row 27 left the table with its line | `make mutants` | 0e42f12 (`.ci/run`) |
-| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (4,968 of 4,981) and 99.3% of branches (3,921 of 3,950) over the 37 runs of the coverage list, all passed under Verilator | `make coverage` | a51d5ce (`.ci/run`) |
-| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | a51d5ce (`.ci/run`) |
+| line and branch coverage of `rtl/` | at least 90% each | 99.7% of lines (5,017 of 5,030) and 99.2% of branches (3,951 of 3,982) over the 38 runs of the coverage list, all passed under Verilator | `make coverage` | 0e42f12 (run alone after `.ci/run`) |
+| test plan's cover points | each hit at least once, or listed with a reason | 170 of 179 hit in the logs of a whole test step, 9 listed with reasons | `make coverage` | 0e42f12 (`.ci/run` test logs) |
 | CI run on 8 cores | aimed at 30 minutes, at most 35, and about 12,000 s of processor time | test, mutants, lint and elab passed in 44 minutes (2,622 s), with layouts beside the run for most of it; the test step took 12,151 s of processor time (747 tests: 739 passed, 8 known failures); coverage and formal failed for want of disk space and passed when run again alone (see the known issues) | `.ci/run`, `make coverage`, `make formal` | 0e42f12 |
 
 ## Known issues
